@@ -1,0 +1,447 @@
+// Shared widths, formats, register map and schedule of Dahlia-PF
+package dpf_pkg;
+
+  // Clock and slot schedule
+  localparam int unsigned BX_CYCLES = 11;
+  localparam int unsigned SLOT_BX = 6;
+  localparam int unsigned SLOT_CYCLES = BX_CYCLES * SLOT_BX;
+  localparam int unsigned LINK_WINDOW = 16;
+  localparam int unsigned MAX_LINK_OBJ = 64;
+  localparam int unsigned DEADLINE = LINK_WINDOW + MAX_LINK_OBJ - 1;
+  localparam int unsigned ALIGN_START = LINK_WINDOW + 1;
+  localparam int unsigned REGION_SLOT = 11;
+
+  // Unit latencies, fixed by the schedule (cycles)
+  localparam int unsigned REGION_READY = 5;
+  localparam int unsigned LINK_LAT = 48;
+  localparam int unsigned PUPPI_LAT = 48;
+  localparam int unsigned SORT_LAT = 24;
+  localparam int unsigned FRAME_WORDS = 66;
+  localparam int unsigned VERTEX_READY = 24;
+
+  // Size limits
+  localparam int unsigned MAX_REGIONS = 9;
+  localparam int unsigned REGION_W = 4;
+  localparam int unsigned N_LINKS = 5;
+  localparam int unsigned N_REGION_CANDS = 32;
+  localparam int unsigned N_OUT = 64;
+  localparam int unsigned COUNT_W = 10;
+  localparam int unsigned TRAILER_REGION_W = 7;
+
+  // Object fields
+  localparam int unsigned PT_W = 16;
+  localparam int unsigned ETA_W = 10;
+  localparam int unsigned PHI_W = 10;
+  localparam int unsigned Z0_W = 10;
+  localparam int unsigned QUAL_W = 4;
+  localparam int unsigned DR2_W = 15;
+  localparam int unsigned CONE_W = 14;
+  localparam int unsigned DELTA_CAP = 127;
+
+  localparam int unsigned OBJ_PT_LSB = 0;
+  localparam int unsigned OBJ_ETA_LSB = 16;
+  localparam int unsigned OBJ_PHI_LSB = 26;
+  localparam int unsigned OBJ_Z0_LSB = 36;
+  localparam int unsigned OBJ_QUAL_LSB = 46;
+
+  // Link header
+  localparam int unsigned HDR_COUNT_LSB = 0;
+  localparam int unsigned HDR_COUNT_W = 8;
+  localparam int unsigned HDR_BX_LSB = 32;
+  localparam int unsigned BX_W = 12;
+  localparam int unsigned HDR_ID_LSB = 44;
+  localparam int unsigned EVENT_ID_W = 16;
+  localparam int unsigned HDR_TYPE_LSB = 60;
+  localparam int unsigned HDR_TYPE_W = 4;
+
+  localparam int unsigned LINK_TRK0 = 0;
+  localparam int unsigned LINK_TRK1 = 1;
+  localparam int unsigned LINK_HAD = 2;
+  localparam int unsigned LINK_EM = 3;
+  localparam int unsigned LINK_MU = 4;
+
+  localparam logic [HDR_TYPE_W-1:0] TYPE_TRACK = 4'h1;
+  localparam logic [HDR_TYPE_W-1:0] TYPE_HAD = 4'h2;
+  localparam logic [HDR_TYPE_W-1:0] TYPE_EM = 4'h3;
+  localparam logic [HDR_TYPE_W-1:0] TYPE_MU = 4'h4;
+
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned FLAG_SHORT = 0;
+  localparam int unsigned FLAG_LONG = 1;
+  localparam int unsigned FLAG_MISALIGNED = 2;
+  localparam int unsigned LINK_FLAGS_W = 3 * N_LINKS;
+
+  // Decoded object
+  typedef struct packed {
+    logic [QUAL_W-1:0] qual;
+    logic signed [Z0_W-1:0] z0;
+    logic [PHI_W-1:0] phi;
+    logic signed [ETA_W-1:0] eta;
+    logic [PT_W-1:0] pt;
+  } dpf_obj_t;
+
+  // Object held in a region bank
+  typedef struct packed {
+    logic valid;
+    logic home;
+    dpf_obj_t obj;
+  } dpf_robj_t;
+
+  // Candidate types
+  typedef enum logic [2:0] {
+    CT_NONE = 3'd0,
+    CT_CHARGED = 3'd1,
+    CT_ELECTRON = 3'd2,
+    CT_MUON = 3'd3,
+    CT_PHOTON = 3'd4,
+    CT_NEUTRAL = 3'd5
+  } dpf_ctype_e;
+
+  // Candidate inside the lanes
+  typedef struct packed {
+    logic valid;
+    dpf_ctype_e ctype;
+    logic halo;
+    logic removed;
+    logic [1:0] nobj;
+    logic [PT_W-1:0] pt;
+    logic signed [ETA_W-1:0] eta;
+    logic [PHI_W-1:0] phi;
+    logic signed [Z0_W-1:0] z0;
+  } dpf_cand_t;
+
+  // Output candidate word
+  localparam int unsigned CW_PT_LSB = 0;
+  localparam int unsigned CW_ETA_LSB = 16;
+  localparam int unsigned CW_PHI_LSB = 26;
+  localparam int unsigned CW_Z0_LSB = 36;
+  localparam int unsigned CW_TYPE_LSB = 46;
+  localparam int unsigned CW_REGION_LSB = 49;
+  localparam int unsigned CW_NOBJ_LSB = 53;
+
+  // First trailer word
+  localparam int unsigned TR_ID_LSB = 0;
+  localparam int unsigned TR_BX_LSB = 16;
+  localparam int unsigned TR_EPOCH_LSB = 28;
+  localparam int unsigned TR_FLAGS_LSB = 36;
+  localparam int unsigned TR_TIMING_LSB = 51;
+  localparam int unsigned TR_LOST_LSB = 52;
+  localparam int unsigned TR_LEARNED_LSB = 62;
+
+  // Event tag, carried with every event strobe
+  typedef struct packed {
+    logic [EVENT_ID_W-1:0] event_id;
+    logic [BX_W-1:0] bx;
+    logic bank;
+    logic [EPOCH_W-1:0] epoch;
+    logic [LINK_FLAGS_W-1:0] link_flags;
+    logic timing_err;
+    logic id_learned;
+    logic [COUNT_W-1:0] drops;
+    logic [COUNT_W-1:0] outside;
+  } dpf_tag_t;
+
+  // Per-event counts by cause, reported with the last output word
+  typedef struct packed {
+    logic [COUNT_W-1:0] drops;
+    logic [COUNT_W-1:0] outside;
+    logic [COUNT_W-1:0] regz_trunc;
+    logic [COUNT_W-1:0] region_trunc;
+    logic [COUNT_W-1:0] sector_trunc;
+    logic [COUNT_W-1:0] pileup;
+  } dpf_causes_t;
+
+  // Region bounds and pile-up parameters of one region
+  typedef struct packed {
+    logic signed [ETA_W-1:0] eta_lo;
+    logic signed [ETA_W-1:0] eta_hi;
+    logic [PHI_W-1:0] phi_lo;
+    logic [PHI_W-1:0] phi_hi;
+    logic signed [15:0] median;
+    logic [15:0] inv_rms;
+  } dpf_region_cfg_t;
+
+  localparam int unsigned RES_ENTRIES = 64;
+  localparam int unsigned WEIGHT_ENTRIES = 256;
+  localparam int unsigned WEIGHT_W = 9;
+
+  // One live configuration bank, decoded
+  typedef struct packed {
+    logic [7:0] halo_eta;
+    logic [7:0] halo_phi;
+    logic [CONE_W-1:0] cone_mu;
+    logic [CONE_W-1:0] cone_em;
+    logic [CONE_W-1:0] cone_had;
+    logic [PT_W-1:0] vtx_pt_min;
+    logic [PT_W-1:0] vtx_pt_max;
+    logic [QUAL_W-1:0] vtx_qual_min;
+    logic [3:0] vtx_window;
+    logic [Z0_W-1:0] dz_cut;
+    logic [CONE_W-1:0] cone_pu;
+    logic [CONE_W-1:0] dr2_min;
+    logic signed [15:0] alpha_floor;
+    logic [PT_W-1:0] min_wpt;
+    dpf_region_cfg_t [MAX_REGIONS-1:0] region;
+    logic [RES_ENTRIES-1:0][15:0] res_had;
+    logic [RES_ENTRIES-1:0][15:0] res_em;
+    logic [WEIGHT_ENTRIES-1:0][WEIGHT_W-1:0] weight;
+  } dpf_cfg_t;
+
+  // Configuration word map (word index in the shadow and live windows)
+  localparam int unsigned CFG_WORDS = 256;
+  localparam int unsigned CFG_ADDR_W = 8;
+  localparam int unsigned CW_HALO = 0;
+  localparam int unsigned CW_CONE_MU = 1;
+  localparam int unsigned CW_CONE_EM = 2;
+  localparam int unsigned CW_CONE_HAD = 3;
+  localparam int unsigned CW_VTX_PT = 4;
+  localparam int unsigned CW_VTX_SEL = 5;
+  localparam int unsigned CW_DZ_CUT = 6;
+  localparam int unsigned CW_PU_CONE = 7;
+  localparam int unsigned CW_ALPHA_FLOOR = 8;
+  localparam int unsigned CW_MIN_WPT = 9;
+  localparam int unsigned CW_REGION_BASE = 16;
+  localparam int unsigned CW_RES_HAD_BASE = 64;
+  localparam int unsigned CW_RES_EM_BASE = 96;
+  localparam int unsigned CW_WEIGHT_BASE = 128;
+
+  // APB register map (byte addresses)
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD0 = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD1 = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_EXPECTED_CRC = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_CRC = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_MASK = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_EVENTS = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_DROPS = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_OUTSIDE = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_REGZ_TRUNC = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_REGION_TRUNC = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_SECTOR_TRUNC = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_PILEUP = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_TIMING = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_APPLIED = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_REJECTED = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_LINK_BASE = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] SHADOW_BASE = 12'h400;
+  localparam logic [APB_ADDR_W-1:0] LIVE_BASE = 12'h800;
+
+  localparam logic [31:0] BLOCK_ID = 32'h4450_4601;
+
+  localparam int unsigned CTRL_COMMIT = 0;
+  localparam int unsigned CTRL_CLEAR = 1;
+
+  localparam int unsigned ST_LOCKED = 0;
+  localparam int unsigned ST_ID_LEARNED = 1;
+  localparam int unsigned ST_PENDING = 2;
+  localparam int unsigned ST_PHASE_LSB = 3;
+  localparam int unsigned ST_ACTIVE_BANK = 5;
+  localparam int unsigned ST_REJECTED = 6;
+  localparam int unsigned ST_CORE_RESET = 7;
+  localparam int unsigned ST_EPOCH_LSB = 8;
+
+  localparam int unsigned IRQ_APPLIED = 0;
+  localparam int unsigned IRQ_REJECTED = 1;
+  localparam int unsigned IRQ_LINK = 2;
+  localparam int unsigned IRQ_TIMING = 3;
+  localparam int unsigned IRQ_W = 4;
+
+  // Commit engine phases
+  typedef enum logic [1:0] {
+    COMMIT_IDLE = 2'd0,
+    COMMIT_DRAIN = 2'd1,
+    COMMIT_COPY = 2'd2,
+    COMMIT_ORBIT = 2'd3
+  } dpf_commit_phase_e;
+
+  // Lanes and regions per lane
+  function automatic int unsigned dpf_lanes(input int unsigned n_regions);
+    return (n_regions + 5) / 6;
+  endfunction
+
+  function automatic int unsigned dpf_lane_regions(input int unsigned n_regions);
+    return (n_regions + dpf_lanes(n_regions) - 1) / dpf_lanes(n_regions);
+  endfunction
+
+  function automatic int unsigned dpf_clusters_per_cycle(input int unsigned n_had, input int unsigned n_em,
+                                                         input int unsigned n_mu);
+    return (n_had + n_em + n_mu + REGION_SLOT - 1) / REGION_SLOT;
+  endfunction
+
+  // Last output word of an event, counted from its deadline
+  function automatic int unsigned dpf_out_offset(input int unsigned n_regions);
+    return REGION_READY + REGION_SLOT * (dpf_lane_regions(n_regions) - 1) + LINK_LAT + PUPPI_LAT + SORT_LAT +
+        FRAME_WORDS - 1;
+  endfunction
+
+  // Object word decode
+  function automatic dpf_obj_t dpf_decode(input logic [63:0] word);
+    dpf_obj_t obj;
+    obj.pt = word[OBJ_PT_LSB+:PT_W];
+    obj.eta = word[OBJ_ETA_LSB+:ETA_W];
+    obj.phi = word[OBJ_PHI_LSB+:PHI_W];
+    obj.z0 = word[OBJ_Z0_LSB+:Z0_W];
+    obj.qual = word[OBJ_QUAL_LSB+:QUAL_W];
+    return obj;
+  endfunction
+
+  // Default configuration of a build
+  function automatic dpf_cfg_t dpf_cfg_default(input int unsigned n_regions);
+    dpf_cfg_t cfg;
+    cfg = '0;
+    cfg.halo_eta = 8'd16;
+    cfg.halo_phi = 8'd16;
+    cfg.cone_mu = 14'd400;
+    cfg.cone_em = 14'd256;
+    cfg.cone_had = 14'd1600;
+    cfg.vtx_pt_min = 16'd8;
+    cfg.vtx_pt_max = 16'd400;
+    cfg.vtx_qual_min = 4'd1;
+    cfg.vtx_window = 4'd3;
+    cfg.dz_cut = 10'd20;
+    cfg.cone_pu = 14'd4096;
+    cfg.dr2_min = 14'd16;
+    cfg.alpha_floor = -16'sd8192;
+    cfg.min_wpt = 16'd4;
+    for (int unsigned r = 0; r < MAX_REGIONS; r++) begin
+      if (r < n_regions) begin
+        cfg.region[r].eta_lo = -10'sd256;
+        cfg.region[r].eta_hi = 10'sd255;
+        cfg.region[r].phi_lo = PHI_W'((r * 1024) / n_regions);
+        cfg.region[r].phi_hi = PHI_W'(((r + 1) * 1024) / n_regions - 1);
+        cfg.region[r].median = 16'sd4096;
+        cfg.region[r].inv_rms = 16'd2048;
+      end
+    end
+    for (int unsigned eta_bin = 0; eta_bin < 4; eta_bin++) begin
+      for (int unsigned e_bin = 0; e_bin < 16; e_bin++) begin
+        cfg.res_had[eta_bin*16+e_bin] = 16'(((32'd1 << e_bin) >> 1) + 32'd16 + 32'd4 * eta_bin);
+        cfg.res_em[eta_bin*16+e_bin] = 16'(((32'd1 << e_bin) >> 2) + 32'd8 + 32'd2 * eta_bin);
+      end
+    end
+    for (int unsigned i = 0; i < WEIGHT_ENTRIES; i++) begin
+      cfg.weight[i] = dpf_tables_pkg::WEIGHT_DEFAULT[i];
+    end
+    return cfg;
+  endfunction
+
+  // Configuration word as read back (unused bits read as zero)
+  function automatic logic [31:0] dpf_cfg_read(input dpf_cfg_t cfg, input logic [CFG_ADDR_W-1:0] index);
+    logic [31:0] word;
+    int unsigned idx;
+    int unsigned r;
+    idx = int'(index);
+    word = '0;
+    if (idx == CW_HALO) begin
+      word = {16'd0, cfg.halo_phi, cfg.halo_eta};
+    end else if (idx == CW_CONE_MU) begin
+      word[CONE_W-1:0] = cfg.cone_mu;
+    end else if (idx == CW_CONE_EM) begin
+      word[CONE_W-1:0] = cfg.cone_em;
+    end else if (idx == CW_CONE_HAD) begin
+      word[CONE_W-1:0] = cfg.cone_had;
+    end else if (idx == CW_VTX_PT) begin
+      word = {cfg.vtx_pt_max, cfg.vtx_pt_min};
+    end else if (idx == CW_VTX_SEL) begin
+      word[7:0] = {cfg.vtx_window, cfg.vtx_qual_min};
+    end else if (idx == CW_DZ_CUT) begin
+      word[Z0_W-1:0] = cfg.dz_cut;
+    end else if (idx == CW_PU_CONE) begin
+      word[CONE_W-1:0] = cfg.cone_pu;
+      word[16+:CONE_W] = cfg.dr2_min;
+    end else if (idx == CW_ALPHA_FLOOR) begin
+      word[15:0] = cfg.alpha_floor;
+    end else if (idx == CW_MIN_WPT) begin
+      word[15:0] = cfg.min_wpt;
+    end else if (idx >= CW_REGION_BASE && idx < CW_REGION_BASE + 4 * MAX_REGIONS) begin
+      r = (idx - CW_REGION_BASE) / 4;
+      case ((idx - CW_REGION_BASE) % 4)
+        0: begin
+          word[9:0] = cfg.region[r].eta_lo;
+          word[25:16] = cfg.region[r].eta_hi;
+        end
+        1: begin
+          word[9:0] = cfg.region[r].phi_lo;
+          word[25:16] = cfg.region[r].phi_hi;
+        end
+        2: word = {cfg.region[r].inv_rms, cfg.region[r].median};
+        default: word = '0;
+      endcase
+    end else if (idx >= CW_RES_HAD_BASE && idx < CW_RES_EM_BASE) begin
+      word = {cfg.res_had[2*(idx-CW_RES_HAD_BASE)+1], cfg.res_had[2*(idx-CW_RES_HAD_BASE)]};
+    end else if (idx >= CW_RES_EM_BASE && idx < CW_WEIGHT_BASE) begin
+      word = {cfg.res_em[2*(idx-CW_RES_EM_BASE)+1], cfg.res_em[2*(idx-CW_RES_EM_BASE)]};
+    end else if (idx >= CW_WEIGHT_BASE) begin
+      word[WEIGHT_W-1:0] = cfg.weight[2*(idx-CW_WEIGHT_BASE)];
+      word[16+:WEIGHT_W] = cfg.weight[2*(idx-CW_WEIGHT_BASE)+1];
+    end
+    return word;
+  endfunction
+
+  // Configuration word written into a bank (unused bits are dropped)
+  function automatic dpf_cfg_t dpf_cfg_write(input dpf_cfg_t cfg, input logic [CFG_ADDR_W-1:0] index,
+                                             input logic [31:0] word);
+    dpf_cfg_t next;
+    int unsigned idx;
+    int unsigned r;
+    next = cfg;
+    idx = int'(index);
+    if (idx == CW_HALO) begin
+      next.halo_eta = word[7:0];
+      next.halo_phi = word[15:8];
+    end else if (idx == CW_CONE_MU) begin
+      next.cone_mu = word[CONE_W-1:0];
+    end else if (idx == CW_CONE_EM) begin
+      next.cone_em = word[CONE_W-1:0];
+    end else if (idx == CW_CONE_HAD) begin
+      next.cone_had = word[CONE_W-1:0];
+    end else if (idx == CW_VTX_PT) begin
+      next.vtx_pt_min = word[15:0];
+      next.vtx_pt_max = word[31:16];
+    end else if (idx == CW_VTX_SEL) begin
+      next.vtx_qual_min = word[3:0];
+      next.vtx_window = word[7:4];
+    end else if (idx == CW_DZ_CUT) begin
+      next.dz_cut = word[Z0_W-1:0];
+    end else if (idx == CW_PU_CONE) begin
+      next.cone_pu = word[CONE_W-1:0];
+      next.dr2_min = word[16+:CONE_W];
+    end else if (idx == CW_ALPHA_FLOOR) begin
+      next.alpha_floor = word[15:0];
+    end else if (idx == CW_MIN_WPT) begin
+      next.min_wpt = word[15:0];
+    end else if (idx >= CW_REGION_BASE && idx < CW_REGION_BASE + 4 * MAX_REGIONS) begin
+      r = (idx - CW_REGION_BASE) / 4;
+      case ((idx - CW_REGION_BASE) % 4)
+        0: begin
+          next.region[r].eta_lo = word[9:0];
+          next.region[r].eta_hi = word[25:16];
+        end
+        1: begin
+          next.region[r].phi_lo = word[9:0];
+          next.region[r].phi_hi = word[25:16];
+        end
+        2: begin
+          next.region[r].median = word[15:0];
+          next.region[r].inv_rms = word[31:16];
+        end
+        default: ;
+      endcase
+    end else if (idx >= CW_RES_HAD_BASE && idx < CW_RES_EM_BASE) begin
+      next.res_had[2*(idx-CW_RES_HAD_BASE)] = word[15:0];
+      next.res_had[2*(idx-CW_RES_HAD_BASE)+1] = word[31:16];
+    end else if (idx >= CW_RES_EM_BASE && idx < CW_WEIGHT_BASE) begin
+      next.res_em[2*(idx-CW_RES_EM_BASE)] = word[15:0];
+      next.res_em[2*(idx-CW_RES_EM_BASE)+1] = word[31:16];
+    end else if (idx >= CW_WEIGHT_BASE) begin
+      next.weight[2*(idx-CW_WEIGHT_BASE)] = word[WEIGHT_W-1:0];
+      next.weight[2*(idx-CW_WEIGHT_BASE)+1] = word[16+:WEIGHT_W];
+    end
+    return next;
+  endfunction
+
+endpackage
