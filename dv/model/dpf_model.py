@@ -1,0 +1,1267 @@
+"""Reference model of Dahlia-PF at the ports.
+
+The model replays a stimulus cycle by cycle for everything that depends on time (timing lock, link frames, event ID
+learning, APB, commits and resets) and then evaluates every event with plain stage functions over Python objects.
+Unit testbenches can call one stage (regionize, vertex, link_region, puppi_region, sort_event, frame) on their own.
+"""
+
+import bisect
+import math
+import zlib
+from collections import namedtuple
+
+# Schedule
+BX_CYCLES = 11
+SLOT_BX = 6
+SLOT_CYCLES = 66
+LINK_WINDOW = 16
+MAX_LINK_OBJ = 64
+DEADLINE = 79
+FRAME_WORDS = 66
+
+# Sizes
+N_LINKS = 5
+N_HAD = 16
+N_EM = 12
+N_MU = 4
+N_OUT = 64
+N_REGION_CANDS = 32
+MAX_REGIONS = 9
+DELTA_CAP = 127
+CFG_WORDS = 256
+LINK_TYPE = (1, 1, 2, 3, 4)
+LINK_KIND = ("trk", "trk", "had", "em", "mu")
+
+# Candidate types
+CT_CHARGED = 1
+CT_ELECTRON = 2
+CT_MUON = 3
+CT_PHOTON = 4
+CT_NEUTRAL = 5
+
+# Registers
+REG_ID = 0x000
+REG_BUILD0 = 0x004
+REG_BUILD1 = 0x008
+REG_CTRL = 0x00C
+REG_STATUS = 0x010
+REG_EXPECTED_CRC = 0x014
+REG_LAST_CRC = 0x018
+REG_IRQ_STATUS = 0x020
+REG_IRQ_MASK = 0x024
+REG_CNT_EVENTS = 0x040
+REG_CNT_DROPS = 0x044
+REG_CNT_OUTSIDE = 0x048
+REG_CNT_REGZ_TRUNC = 0x04C
+REG_CNT_REGION_TRUNC = 0x050
+REG_CNT_SECTOR_TRUNC = 0x054
+REG_CNT_PILEUP = 0x058
+REG_CNT_TIMING = 0x05C
+REG_CNT_APPLIED = 0x060
+REG_CNT_REJECTED = 0x064
+REG_CNT_LINK_BASE = 0x068
+SHADOW_BASE = 0x400
+LIVE_BASE = 0x800
+BLOCK_ID = 0x44504601
+
+EVENT_COUNTERS = {
+    REG_CNT_EVENTS: "events",
+    REG_CNT_DROPS: "drops",
+    REG_CNT_OUTSIDE: "outside",
+    REG_CNT_REGZ_TRUNC: "regz_trunc",
+    REG_CNT_REGION_TRUNC: "region_trunc",
+    REG_CNT_SECTOR_TRUNC: "sector_trunc",
+    REG_CNT_PILEUP: "pileup",
+}
+for _link in range(N_LINKS):
+    EVENT_COUNTERS[REG_CNT_LINK_BASE + 4 * _link] = "link%d" % _link
+
+# Earliest apply and latest apply of a commit, counted from its write cycle
+COMMIT_MIN_CYCLES = 258
+COMMIT_COPY_CYCLES = 258
+COMMIT_MARGIN = 2
+
+# Read margin around any event that changes a register, in cycles
+READ_MARGIN = 3
+
+
+class ModelAmbiguity(Exception):
+    """The stimulus asks for a result that the specification does not fix."""
+
+
+# Constant tables
+
+RECIP = [round(65536.0 / (64 + k + 0.5)) for k in range(64)]
+LOG2 = [round(4096.0 * math.log2(1.0 + (k + 0.5) / 128)) for k in range(128)]
+WEIGHT_DEFAULT = [round(256.0 * math.erf(((i + 0.5) / 64.0) / math.sqrt(2.0))) for i in range(256)]
+
+
+class Build:
+    def __init__(self, n_regions=6, n_trk=24, orbit_bx=3564):
+        if not 4 <= n_regions <= 9:
+            raise ValueError("N_REGIONS out of range")
+        if not 16 <= n_trk <= 32:
+            raise ValueError("N_TRK out of range")
+        if orbit_bx % 6 or orbit_bx < 36:
+            raise ValueError("ORBIT_BX must be a multiple of 6, at least 36")
+        self.n_regions = n_regions
+        self.n_trk = n_trk
+        self.orbit_bx = orbit_bx
+        self.lanes = (n_regions + 5) // 6
+        self.lane_regions = (n_regions + self.lanes - 1) // self.lanes
+        self.out_offset = 5 + 11 * (self.lane_regions - 1) + 48 + 48 + 24 + 65
+        self.orbit_cycles = orbit_bx * BX_CYCLES
+
+    def last_cycle(self, start):
+        return start + DEADLINE + self.out_offset
+
+
+def sext(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def leading_one(value):
+    return value.bit_length() - 1 if value else 0
+
+
+# Configuration words
+
+def word_mask(index):
+    if index == 0:
+        return 0xFFFF
+    if index in (1, 2, 3):
+        return 0x3FFF
+    if index == 4:
+        return 0xFFFFFFFF
+    if index == 5:
+        return 0xFF
+    if index == 6:
+        return 0x3FF
+    if index == 7:
+        return 0x3FFF3FFF
+    if index in (8, 9):
+        return 0xFFFF
+    if 16 <= index < 16 + 4 * MAX_REGIONS:
+        return (0x03FF03FF, 0x03FF03FF, 0xFFFFFFFF, 0)[(index - 16) % 4]
+    if 64 <= index < 128:
+        return 0xFFFFFFFF
+    if 128 <= index < 256:
+        return 0x01FF01FF
+    return 0
+
+
+def res_default(kind):
+    table = []
+    for eta_bin in range(4):
+        for e_bin in range(16):
+            if kind == "had":
+                table.append(((1 << e_bin) >> 1) + 16 + 4 * eta_bin)
+            else:
+                table.append(((1 << e_bin) >> 2) + 8 + 2 * eta_bin)
+    return table
+
+
+def default_words(n_regions):
+    words = [0] * CFG_WORDS
+    words[0] = 16 | (16 << 8)
+    words[1] = 400
+    words[2] = 256
+    words[3] = 1600
+    words[4] = 8 | (400 << 16)
+    words[5] = 1 | (3 << 4)
+    words[6] = 20
+    words[7] = 4096 | (16 << 16)
+    words[8] = -8192 & 0xFFFF
+    words[9] = 4
+    for r in range(n_regions):
+        words[16 + 4 * r] = (-256 & 0x3FF) | (255 << 16)
+        words[17 + 4 * r] = (1024 * r // n_regions) | ((1024 * (r + 1) // n_regions - 1) << 16)
+        words[18 + 4 * r] = 4096 | (2048 << 16)
+    for j, table in ((64, res_default("had")), (96, res_default("em")), (128, WEIGHT_DEFAULT)):
+        for i in range(len(table) // 2):
+            words[j + i] = table[2 * i] | (table[2 * i + 1] << 16)
+    return words
+
+
+def words_crc(words):
+    data = b"".join((w & word_mask(i)).to_bytes(4, "little") for i, w in enumerate(words))
+    return zlib.crc32(data) & 0xFFFFFFFF
+
+
+RegionBounds = namedtuple("RegionBounds", "eta_lo eta_hi phi_lo phi_hi median inv_rms")
+
+
+class Config:
+    """One decoded configuration bank."""
+
+    def __init__(self, words):
+        w = [v & word_mask(i) for i, v in enumerate(words)]
+        self.words = tuple(w)
+        self.halo_eta = w[0] & 0xFF
+        self.halo_phi = (w[0] >> 8) & 0xFF
+        self.cone_mu = w[1]
+        self.cone_em = w[2]
+        self.cone_had = w[3]
+        self.vtx_pt_min = w[4] & 0xFFFF
+        self.vtx_pt_max = w[4] >> 16
+        self.vtx_qual_min = w[5] & 0xF
+        self.vtx_window = (w[5] >> 4) & 0xF
+        self.dz_cut = w[6]
+        self.cone_pu = w[7] & 0x3FFF
+        self.dr2_min = w[7] >> 16
+        self.alpha_floor = sext(w[8], 16)
+        self.min_wpt = w[9]
+        self.regions = []
+        for r in range(MAX_REGIONS):
+            base = 16 + 4 * r
+            self.regions.append(RegionBounds(
+                sext(w[base], 10), sext(w[base] >> 16, 10),
+                w[base + 1] & 0x3FF, (w[base + 1] >> 16) & 0x3FF,
+                sext(w[base + 2], 16), w[base + 2] >> 16))
+        self.res_had = self._pairs(w, 64, 32, 0xFFFF)
+        self.res_em = self._pairs(w, 96, 32, 0xFFFF)
+        self.weight = self._pairs(w, 128, 128, 0x1FF)
+
+    @staticmethod
+    def _pairs(words, base, count, mask):
+        table = []
+        for j in range(count):
+            table.append(words[base + j] & mask)
+            table.append((words[base + j] >> 16) & mask)
+        return table
+
+
+# Objects and candidates
+
+Obj = namedtuple("Obj", "pt eta phi z0 qual link index")
+
+
+def decode(word, link, index):
+    return Obj(word & 0xFFFF, sext(word >> 16, 10), (word >> 26) & 0x3FF, sext(word >> 36, 10),
+               (word >> 46) & 0xF, link, index)
+
+
+def encode(pt, eta, phi, z0=0, qual=0):
+    return (pt & 0xFFFF) | ((eta & 0x3FF) << 16) | ((phi & 0x3FF) << 26) | ((z0 & 0x3FF) << 36) | \
+        ((qual & 0xF) << 46)
+
+
+def header_word(link, count, bx, event_id):
+    return (count & 0xFF) | ((bx & 0xFFF) << 32) | ((event_id & 0xFFFF) << 44) | (LINK_TYPE[link] << 60)
+
+
+class Cand:
+    __slots__ = ("ctype", "pt", "eta", "phi", "z0", "nobj", "halo", "removed", "slot")
+
+    def __init__(self, ctype, pt, eta, phi, z0, nobj, slot, halo=False):
+        self.ctype = ctype
+        self.pt = pt
+        self.eta = eta
+        self.phi = phi
+        self.z0 = z0
+        self.nobj = nobj
+        self.slot = slot
+        self.halo = halo
+        self.removed = False
+
+    def __repr__(self):
+        return "Cand(t%d pt%d eta%d phi%d z%d n%d s%d%s%s)" % (
+            self.ctype, self.pt, self.eta, self.phi, self.z0, self.nobj, self.slot,
+            " halo" if self.halo else "", " removed" if self.removed else "")
+
+
+def dr2(eta_a, phi_a, eta_b, phi_b):
+    d_eta = min(abs(eta_a - eta_b), DELTA_CAP)
+    d_phi = min(abs(sext(phi_a - phi_b, 10)), DELTA_CAP)
+    return d_eta * d_eta + d_phi * d_phi
+
+
+# Regionizer
+
+def in_core(obj, bounds):
+    return (bounds.eta_lo <= obj.eta <= bounds.eta_hi and
+            ((obj.phi - bounds.phi_lo) & 0x3FF) <= ((bounds.phi_hi - bounds.phi_lo) & 0x3FF))
+
+
+def in_extended(obj, bounds, halo_eta, halo_phi):
+    return (bounds.eta_lo - halo_eta <= obj.eta <= bounds.eta_hi + halo_eta and
+            ((obj.phi - bounds.phi_lo + halo_phi) & 0x3FF) <=
+            ((bounds.phi_hi - bounds.phi_lo) & 0x3FF) + 2 * halo_phi)
+
+
+class Region:
+    """Kept entries of one region, each list in object-index order."""
+
+    def __init__(self):
+        self.tracks = []
+        self.home = []
+        self.had = []
+        self.em = []
+        self.mu = []
+
+
+def canonical(link_objects):
+    """Objects of the accepted frames in canonical order."""
+    objects = []
+    depth = max((len(objs) for objs in link_objects), default=0)
+    for i in range(depth):
+        for link in range(N_LINKS):
+            if i < len(link_objects[link]):
+                objects.append(link_objects[link][i])
+    return objects
+
+
+def regionize(objects, cfg, build):
+    """Returns the regions, the outside count and the regionizer truncations per region."""
+    n_regions = build.n_regions
+    bounds = cfg.regions[:n_regions]
+    entries = [{"trk": [], "had": [], "em": [], "mu": []} for _ in range(n_regions)]
+    outside = 0
+    for obj in objects:
+        kind = LINK_KIND[obj.link]
+        home = None
+        for r in range(n_regions):
+            if in_core(obj, bounds[r]):
+                home = r
+                break
+        if home is None:
+            outside += 1
+        else:
+            entries[home][kind].append((obj, True))
+        if kind == "trk":
+            for r in range(n_regions):
+                if r != home and in_extended(obj, bounds[r], cfg.halo_eta, cfg.halo_phi):
+                    entries[r]["trk"].append((obj, False))
+
+    regions = []
+    regz_trunc = [0] * n_regions
+    limits = {"trk": build.n_trk, "had": N_HAD, "em": N_EM, "mu": N_MU}
+    for r in range(n_regions):
+        region = Region()
+        for kind, limit in limits.items():
+            # stable sort keeps canonical order on equal pT
+            ordered = sorted(entries[r][kind], key=lambda entry: -entry[0].pt)
+            regz_trunc[r] += sum(1 for _, home in ordered[limit:] if home)
+            kept = ordered[:limit]
+            if kind == "trk":
+                region.tracks = [obj for obj, _ in kept]
+                region.home = [home for _, home in kept]
+            else:
+                setattr(region, kind, [obj for obj, _ in kept])
+        regions.append(region)
+    return regions, outside, regz_trunc
+
+
+# Vertex
+
+def vertex(tracks, cfg):
+    """Vertex z0 of all tracks of the accepted frames, 0 when empty."""
+    bins = [0] * 64
+    for trk in tracks:
+        if trk.pt >= cfg.vtx_pt_min and trk.qual >= cfg.vtx_qual_min:
+            bins[(trk.z0 + 512) >> 4] += min(trk.pt, cfg.vtx_pt_max)
+    if not any(bins):
+        return 0
+    width = max(cfg.vtx_window, 1)
+    best_sum = -1
+    best_bin = 0
+    for b in range(64 - width + 1):
+        total = sum(bins[b:b + width])
+        if total > best_sum:
+            best_sum = total
+            best_bin = b
+    return 16 * best_bin + 8 * width - 512
+
+
+# Linker
+
+def threshold(table, pt, eta):
+    eta_bin = min(abs(eta) >> 7, 3)
+    return table[16 * eta_bin + leading_one(pt)]
+
+
+def best_match(obj, targets, indices, cone):
+    best = None
+    best_d = None
+    for i in indices:
+        d = dr2(obj.eta, obj.phi, targets[i].eta, targets[i].phi)
+        if d <= cone and (best_d is None or d < best_d):
+            best = i
+            best_d = d
+    return best, best_d
+
+
+def link_region(region, cfg, build):
+    """Candidates of one region keyed by slot."""
+    n_trk = build.n_trk
+    tracks = region.tracks
+    home_tracks = [t for t in range(len(tracks)) if region.home[t]]
+    had_base = n_trk
+    em_base = n_trk + N_HAD
+    mu_base = n_trk + N_HAD + N_EM
+    cands = {}
+
+    # muons
+    mu_claims = {}
+    for m, muon in enumerate(region.mu):
+        t, d = best_match(muon, tracks, home_tracks, cfg.cone_mu)
+        if t is not None and (t not in mu_claims or d < mu_claims[t][0]):
+            mu_claims[t] = (d, m)
+    mu_track = {m: t for t, (_, m) in mu_claims.items()}
+    for m, muon in enumerate(region.mu):
+        if m in mu_track:
+            trk = tracks[mu_track[m]]
+            cands[mu_track[m]] = Cand(CT_MUON, trk.pt, trk.eta, trk.phi, trk.z0, 2, mu_track[m])
+        else:
+            cands[mu_base + m] = Cand(CT_MUON, muon.pt, muon.eta, muon.phi, 0, 1, mu_base + m)
+
+    # EM clusters
+    em_claims = {}
+    for e, cluster in enumerate(region.em):
+        t, d = best_match(cluster, tracks, home_tracks, cfg.cone_em)
+        if t is None or t in mu_claims:
+            continue
+        if t not in em_claims or d < em_claims[t][0]:
+            em_claims[t] = (d, e)
+    em_track = {e: t for t, (_, e) in em_claims.items()}
+    for e, cluster in enumerate(region.em):
+        slot = em_base + e
+        if e in em_track:
+            t = em_track[e]
+            trk = tracks[t]
+            excess = cluster.pt - trk.pt
+            if excess > threshold(cfg.res_em, cluster.pt, cluster.eta):
+                cands[slot] = Cand(CT_PHOTON, excess, cluster.eta, cluster.phi, 0, 1, slot)
+                cands[t] = Cand(CT_CHARGED, trk.pt, trk.eta, trk.phi, trk.z0, 1, t)
+            else:
+                cands[t] = Cand(CT_ELECTRON, trk.pt, trk.eta, trk.phi, trk.z0, 2, t)
+        else:
+            cands[slot] = Cand(CT_PHOTON, cluster.pt, cluster.eta, cluster.phi, 0, 1, slot)
+
+    # remaining home tracks and hadronic clusters
+    pickers = {}
+    for t in home_tracks:
+        if t in mu_claims or t in em_claims:
+            continue
+        trk = tracks[t]
+        cands[t] = Cand(CT_CHARGED, trk.pt, trk.eta, trk.phi, trk.z0, 1, t)
+        h, _ = best_match(trk, region.had, range(len(region.had)), cfg.cone_had)
+        if h is not None:
+            pickers.setdefault(h, []).append(t)
+    for h, cluster in enumerate(region.had):
+        slot = had_base + h
+        if h in pickers:
+            excess = cluster.pt - sum(tracks[t].pt for t in pickers[h])
+            if excess > threshold(cfg.res_had, cluster.pt, cluster.eta):
+                cands[slot] = Cand(CT_NEUTRAL, excess, cluster.eta, cluster.phi, 0, 1, slot)
+            else:
+                cands[min(pickers[h])].nobj = 2
+        else:
+            cands[slot] = Cand(CT_NEUTRAL, cluster.pt, cluster.eta, cluster.phi, 0, 1, slot)
+
+    # halo tracks
+    for t, trk in enumerate(tracks):
+        if not region.home[t]:
+            cands[t] = Cand(CT_CHARGED, trk.pt, trk.eta, trk.phi, trk.z0, 0, t, halo=True)
+    return cands
+
+
+# Pile-up weighting
+
+def norm(value):
+    lead = value.bit_length() - 1
+    if lead >= 9:
+        return value >> (lead - 9), lead - 9
+    return value << (9 - lead), lead - 9
+
+
+def pt2_term(pt, d, dr2_min):
+    if pt == 0:
+        return 0
+    pm, pe = norm(pt)
+    sm, se = norm(pm * pm)
+    dm, de = norm(max(d, dr2_min, 1))
+    prod = sm * RECIP[(dm >> 3) - 64]
+    shift = se + 2 * pe - de - 3
+    return prod << shift if shift >= 0 else prod >> -shift
+
+
+def log_alpha(acc):
+    """Alpha with 10 fraction bits from a sum with 16 fraction bits (acc > 0)."""
+    lead = acc.bit_length() - 1
+    k2 = (acc >> (lead - 7) if lead >= 7 else acc << (7 - lead)) & 0x7F
+    l2 = 4096 * (lead - 16) + LOG2[k2]
+    return (2839 * l2) >> 14
+
+
+def alpha(neutral, charged, cfg):
+    acc = 0
+    for c in charged:
+        d = dr2(neutral.eta, neutral.phi, c.eta, c.phi)
+        if d <= cfg.cone_pu:
+            acc += pt2_term(c.pt, d, cfg.dr2_min)
+    if acc == 0:
+        return cfg.alpha_floor
+    return log_alpha(acc)
+
+
+def weight(alpha_value, bounds, table):
+    diff = alpha_value - bounds.median
+    if diff <= 0:
+        return 0
+    x = (min(diff, 65535) * bounds.inv_rms) >> 12
+    return table[min(x >> 4, 255)]
+
+
+def is_charged(cand, n_trk):
+    return cand.ctype in (CT_CHARGED, CT_ELECTRON) or (cand.ctype == CT_MUON and cand.slot < n_trk)
+
+
+def puppi_region(cands, vertex_z0, cfg, region_index, build, trace=None):
+    """Removes pile-up in place and returns the pile-up removals of the region."""
+    pileup = 0
+    charged = [c for c in cands.values() if is_charged(c, build.n_trk)]
+    for c in charged:
+        if abs(c.z0 - vertex_z0) > cfg.dz_cut:
+            c.removed = True
+            pileup += c.nobj
+    compatible = [c for c in charged if not c.removed]
+    bounds = cfg.regions[region_index]
+    for n in cands.values():
+        if n.ctype not in (CT_PHOTON, CT_NEUTRAL):
+            continue
+        a = alpha(n, compatible, cfg)
+        w = weight(a, bounds, cfg.weight)
+        weighted = (n.pt * w) >> 8
+        if weighted > 0xFFFF:
+            raise ModelAmbiguity("weighted pT %d does not fit 16 bits" % weighted)
+        if trace is not None:
+            trace.append((region_index, n.slot, n.pt, a, w, weighted))
+        if weighted == 0 or weighted < cfg.min_wpt:
+            n.removed = True
+            pileup += n.nobj
+        else:
+            n.pt = weighted
+    return pileup
+
+
+# Sorter
+
+def sort_event(region_cands, build):
+    """Returns the output list of (region, cand) and the region and sector truncations per region."""
+    n_regions = build.n_regions
+    region_trunc = [0] * n_regions
+    sector_trunc = [0] * n_regions
+    kept = []
+    for r in range(n_regions):
+        live = [c for c in region_cands[r].values() if not c.halo and not c.removed]
+        live.sort(key=lambda c: (-c.pt, c.slot))
+        region_trunc[r] = sum(c.nobj for c in live[N_REGION_CANDS:])
+        kept.extend((r, c) for c in live[:N_REGION_CANDS])
+    kept.sort(key=lambda rc: (-rc[1].pt, rc[0], rc[1].slot))
+    for r, c in kept[N_OUT:]:
+        sector_trunc[r] += c.nobj
+    return kept[:N_OUT], region_trunc, sector_trunc
+
+
+# Output frame
+
+def candidate_word(region_index, cand):
+    return ((cand.pt & 0xFFFF) | ((cand.eta & 0x3FF) << 16) | ((cand.phi & 0x3FF) << 26) |
+            ((cand.z0 & 0x3FF) << 36) | (cand.ctype << 46) | (region_index << 49) | (cand.nobj << 53))
+
+
+def frame(output, tag, counts, build):
+    words = [candidate_word(r, c) for r, c in output]
+    words += [0] * (N_OUT - len(words))
+    lost = sum(counts[k] for k in ("drops", "outside", "regz_trunc", "pileup", "region_trunc", "sector_trunc"))
+    if lost > 1023:
+        raise ModelAmbiguity("lost count %d does not fit the trailer" % lost)
+    flags = 0
+    for link in range(N_LINKS):
+        for bit, set_ in enumerate(tag["flags"][link]):
+            if set_:
+                flags |= 1 << (3 * link + bit)
+    first = ((tag["event_id"] & 0xFFFF) | ((tag["bx"] & 0xFFF) << 16) | ((tag["epoch"] & 0xFF) << 28) |
+             (flags << 36) | (int(tag["timing_err"]) << 51) | (lost << 52) | (int(tag["learned"]) << 62))
+    second = 0
+    for r in range(build.n_regions):
+        total = counts["regz"][r] + counts["region"][r] + counts["sector"][r]
+        second |= min(total, 127) << (7 * r)
+    return words + [first, second]
+
+
+def evaluate(link_objects, cfg, build, trace=None):
+    """Runs the datapath stages on one event. Returns the output list and the per-event counts."""
+    objects = canonical(link_objects)
+    regions, outside, regz = regionize(objects, cfg, build)
+    vz = vertex(link_objects[0] + link_objects[1], cfg)
+    region_cands = []
+    pileup = 0
+    for r, region in enumerate(regions):
+        cands = link_region(region, cfg, build)
+        pileup += puppi_region(cands, vz, cfg, r, build, trace)
+        region_cands.append(cands)
+    output, region_trunc, sector_trunc = sort_event(region_cands, build)
+    counts = {
+        "outside": outside, "pileup": pileup, "regz": regz, "region": region_trunc, "sector": sector_trunc,
+        "regz_trunc": sum(regz), "region_trunc": sum(region_trunc), "sector_trunc": sum(sector_trunc),
+        "vertex": vz,
+    }
+    return output, counts
+
+
+# Stimulus replay
+
+class Event:
+    """One processed slot as seen at the links."""
+
+    def __init__(self, slot, start, bx, learned, expected_id, options):
+        self.slot = slot
+        self.start = start
+        self.bx = bx
+        self.learned = learned
+        self.expected_id = expected_id
+        self.options = list(options)
+        self.objects = [[] for _ in range(N_LINKS)]
+        self.words = [[] for _ in range(N_LINKS)]
+        self.drops = 0
+        self.short = [False] * N_LINKS
+        self.long = [False] * N_LINKS
+        self.accepted = [False] * N_LINKS
+        self.misaligned = [False] * N_LINKS
+        self.wellformed = {}
+        self.window_used = [False] * N_LINKS
+        self.last_input = -1
+        self.fate = "F"
+        self.timing_err = False
+        self.results = {}
+
+    @property
+    def event_id(self):
+        return self.expected_id if self.learned else self.slot & 0xFFFF
+
+    def flags(self):
+        return [(self.short[l], self.long[l], self.misaligned[l] or not self.accepted[l]) for l in range(N_LINKS)]
+
+    def input_count(self):
+        return sum(len(objs) for objs in self.objects) + self.drops
+
+
+class Frame:
+    __slots__ = ("event", "accepted", "n", "count", "taken", "deadline")
+
+    def __init__(self, event, accepted, count):
+        self.event = event
+        self.accepted = accepted
+        self.count = count
+        self.n = min(count, MAX_LINK_OBJ)
+        self.taken = 0
+        self.deadline = event.start + DEADLINE
+
+
+class Commit:
+    def __init__(self, write_cycle, words, crc, expected, build):
+        self.write_cycle = write_cycle
+        self.words = list(words)
+        self.crc = crc
+        self.good = crc == expected
+        self.earliest = write_cycle + COMMIT_MIN_CYCLES
+        self.certain_after = write_cycle + DEADLINE + build.out_offset + SLOT_CYCLES + COMMIT_COPY_CYCLES + \
+            COMMIT_MARGIN
+        self.maybe_since = None
+
+
+class Apb:
+    """One APB transfer. data and err are filled in by the model when left as None."""
+
+    def __init__(self, cycle, addr, write, data=None, strb=0xF, err=None):
+        self.cycle = cycle
+        self.addr = addr
+        self.write = write
+        self.data = data
+        self.strb = strb
+        self.err = err
+        self.query = None
+
+    @property
+    def access(self):
+        return self.cycle + 1
+
+
+class Stimulus:
+    def __init__(self, build):
+        self.build = build
+        self.resets = []
+        self.timing_start = None
+        self.overrides = {}
+        self.words = {}
+        self.apb = []
+        self.end = None
+        self.comments = []
+
+    def reset(self, cycle, core, apb):
+        self.resets.append((cycle, int(core), int(apb)))
+
+    def timing(self, cycle):
+        self.timing_start = cycle
+
+    def marker_override(self, cycle, bx, orbit):
+        self.overrides[cycle] = (int(bx), int(orbit))
+
+    def word(self, cycle, link, eoe, word):
+        slots = self.words.setdefault(cycle, {})
+        if link in slots:
+            raise ValueError("two words on link %d in cycle %d" % (link, cycle))
+        slots[link] = (int(eoe), word)
+
+    def write(self, cycle, addr, data, strb=0xF):
+        op = Apb(cycle, addr, True, data & 0xFFFFFFFF, strb)
+        self.apb.append(op)
+        return op
+
+    def read(self, cycle, addr):
+        op = Apb(cycle, addr, False)
+        self.apb.append(op)
+        return op
+
+    def markers(self, cycle):
+        bx = orbit = 0
+        if self.timing_start is not None and cycle >= self.timing_start:
+            offset = cycle - self.timing_start
+            bx = int(offset % BX_CYCLES == 0)
+            orbit = int(offset % self.build.orbit_cycles == 0)
+        return self.overrides.get(cycle, (bx, orbit))
+
+    def lines(self):
+        b = self.build
+        out = ["# " + text for text in self.comments]
+        out += ["P N_REGIONS %d" % b.n_regions, "P N_TRK %d" % b.n_trk, "P ORBIT_BX %d" % b.orbit_bx,
+                "P OUT_OFFSET %d" % b.out_offset, "P END %d" % self.end]
+        timed = []
+        for cycle, core, apb in self.resets:
+            timed.append((cycle, 0, "R %d %d %d" % (cycle, core, apb)))
+        if self.timing_start is not None:
+            timed.append((self.timing_start, 1, "T %d" % self.timing_start))
+        for cycle, (bx, orbit) in self.overrides.items():
+            timed.append((cycle, 2, "TX %d %d %d" % (cycle, bx, orbit)))
+        for cycle, slots in self.words.items():
+            for link, (eoe, word) in sorted(slots.items()):
+                timed.append((cycle, 3, "L %d %d %d %016x" % (cycle, link, eoe, word)))
+        for op in self.apb:
+            if op.write:
+                timed.append((op.cycle, 4, "W %d %03x %08x %d %d" % (op.cycle, op.addr, op.data, op.strb, op.err)))
+            else:
+                data = "x" if op.data is None else "%08x" % op.data
+                timed.append((op.cycle, 4, "RD %d %03x %s %d" % (op.cycle, op.addr, data, op.err)))
+        timed.sort(key=lambda item: (item[0], item[1]))
+        return out + [line for _, _, line in timed]
+
+
+class Model:
+    """Replays a stimulus and produces the expected frames and APB results."""
+
+    def __init__(self, stim):
+        self.stim = stim
+        self.build = stim.build
+        self.default_cfg = Config(default_words(self.build.n_regions))
+        self.cfg_cache = {}
+        self.events = []
+        self.marker_errors = []
+        self.counter_bases = []
+        self.commit_ends = []
+        self.flip_cycles = []
+        self.learn_changes = []
+        self.lock_changes = []
+        self.reset_edges = []
+        self.shadow = default_words(self.build.n_regions)
+        self.expected_crc = 0
+        self.irq_mask = 0
+        self.rejected_bit = 0
+        self.last_crc = None
+        self._core_reset()
+
+    # state
+
+    def _core_reset(self):
+        self.locked = False
+        self.lock_cycle = None
+        self.links = [None] * N_LINKS
+        self.learned = False
+        self.expected_next = 0
+        self.prev_majority = None
+        self.relearn_run = 0
+        self.relearn_last = None
+        self.options = [(0, tuple(default_words(self.build.n_regions)))]
+        self.commit = None
+        self.current = None
+        self.slot_count = 0
+
+    def _config(self, words):
+        cfg = self.cfg_cache.get(words)
+        if cfg is None:
+            cfg = Config(words)
+            self.cfg_cache[words] = cfg
+        return cfg
+
+    def _boundaries_after(self, cycle):
+        """First orbit-boundary slot start at or after cycle, None when unlocked."""
+        if not self.locked:
+            return None
+        period = self.build.orbit_cycles
+        n = max(1, -(-(cycle - self.lock_cycle) // period))
+        return self.lock_cycle + n * period
+
+    def _pending(self, cycle):
+        """True, False, or None when the model cannot tell."""
+        # the shadow unlocks at the boundary itself, so only the cycle after it is left open
+        for end, certain_end, _ in self.commit_ends:
+            if end - READ_MARGIN <= cycle <= certain_end + 1:
+                return None
+        if self.commit is None:
+            return False
+        if self.commit.maybe_since is not None:
+            return None
+        boundary = self._boundaries_after(self.commit.earliest)
+        if boundary is not None and cycle >= boundary - READ_MARGIN:
+            return None
+        return True
+
+    # main loop
+
+    def run(self):
+        stim = self.stim
+        build = self.build
+        resets = sorted(stim.resets)
+        reset_index = 0
+        core = apb_rst = 1
+        apb_by_access = {}
+        setups = sorted(op.cycle for op in stim.apb)
+        for first, second in zip(setups, setups[1:]):
+            if second - first < 2:
+                raise ValueError("APB transfers in cycles %d and %d are too close" % (first, second))
+        for op in stim.apb:
+            if op.access in apb_by_access:
+                raise ValueError("two APB transfers in cycle %d" % op.access)
+            apb_by_access[op.access] = op
+        end = stim.end
+        previous_core = 1
+        for cycle in range(end + 1):
+            while reset_index < len(resets) and resets[reset_index][0] <= cycle:
+                _, core, apb_rst = resets[reset_index]
+                reset_index += 1
+            if core != previous_core:
+                self.reset_edges.append(cycle)
+            if core and not previous_core:
+                self._lose_in_flight(cycle)
+            previous_core = core
+            self.core_level = core
+
+            op = apb_by_access.get(cycle)
+            if op is not None:
+                if apb_rst:
+                    raise ValueError("APB access in cycle %d while rst_apb is high" % cycle)
+                self._apb(op, cycle, core)
+
+            if apb_rst:
+                self._apb_reset(cycle)
+            if core:
+                if self.locked:
+                    self.lock_changes.append(cycle)
+                self._core_reset()
+                self.counter_bases.append(cycle)
+                self.rejected_bit = 0
+                self.last_crc = None
+                continue
+
+            bx_marker, orbit_marker = stim.markers(cycle)
+            if not self.locked:
+                if orbit_marker:
+                    self.locked = True
+                    self.lock_cycle = cycle
+                    self.lock_changes.append(cycle)
+                continue
+            offset = cycle - self.lock_cycle
+            if offset > 0:
+                phase = offset % BX_CYCLES
+                bx = (offset // BX_CYCLES) % build.orbit_bx
+                if bx_marker != int(phase == 0) or orbit_marker != int(phase == 0 and bx == 0):
+                    self.marker_errors.append(cycle)
+            if offset % SLOT_CYCLES == 0 and offset >= SLOT_CYCLES:
+                self._slot_start(cycle)
+            if self.current is not None and cycle == self.current.start + LINK_WINDOW:
+                self._learn(self.current, cycle)
+            if self.current is not None:
+                words = stim.words.get(cycle, {})
+                for link in range(N_LINKS):
+                    if link in words or self.links[link] is not None:
+                        self._link_cycle(link, cycle, words.get(link))
+
+        for event in self.events:
+            if event.fate == "F" and build.last_cycle(event.start) > end - 2:
+                event.fate = "O" if build.last_cycle(event.start) <= end else "lost"
+        self._finish_events()
+        self._finish_reads()
+
+    def _lose_in_flight(self, cycle):
+        for event in self.events:
+            if event.fate != "F":
+                continue
+            last = self.build.last_cycle(event.start)
+            if last >= cycle - 2:
+                event.fate = "O" if last <= cycle + 2 else "lost"
+
+    # timing and slots
+
+    def _slot_start(self, cycle):
+        build = self.build
+        slot = self.slot_count
+        self.slot_count += 1
+        bx = ((slot + 1) * SLOT_BX) % build.orbit_bx
+        if bx == 0:
+            self._orbit_boundary(cycle)
+        event = Event(slot, cycle, bx, self.learned, self.expected_next if self.learned else None,
+                      self.options)
+        self.events.append(event)
+        self.current = event
+
+    def _orbit_boundary(self, cycle):
+        commit = self.commit
+        if commit is None or cycle < commit.earliest:
+            return
+        new_state = ((self.options[0][0] + 1) & 0xFF, tuple(commit.words))
+        if cycle > commit.certain_after:
+            if commit.good:
+                self.options = [new_state]
+            first = commit.maybe_since if commit.maybe_since is not None else cycle
+            self.commit_ends.append((first, cycle, commit))
+            if commit.good:
+                self.flip_cycles.append((first, cycle))
+            self.rejected_bit = 0 if commit.good else 1
+            self.last_crc = commit.crc
+            self.commit = None
+        else:
+            if commit.maybe_since is None:
+                commit.maybe_since = cycle
+                if commit.good:
+                    self.options = self.options + [new_state]
+
+    def _learn(self, event, cycle):
+        counts = {}
+        for value in event.wellformed.values():
+            counts[value] = counts.get(value, 0) + 1
+        majority = None
+        for value, count in counts.items():
+            if count >= 3:
+                majority = value
+        was_learned = self.learned
+        if not self.learned:
+            if majority is not None and self.prev_majority is not None and \
+                    majority == (self.prev_majority + 1) & 0xFFFF:
+                self.learned = True
+                self.expected_next = (majority + 1) & 0xFFFF
+                self.relearn_run = 0
+        else:
+            expected = event.expected_id
+            self.expected_next = (expected + 1) & 0xFFFF
+            if majority is not None and majority != expected:
+                if self.relearn_run and majority == (self.relearn_last + 1) & 0xFFFF:
+                    self.relearn_run += 1
+                else:
+                    self.relearn_run = 1
+                self.relearn_last = majority
+                if self.relearn_run >= 4:
+                    self.expected_next = (majority + 1) & 0xFFFF
+                    self.relearn_run = 0
+            else:
+                self.relearn_run = 0
+        if self.learned != was_learned:
+            self.learn_changes.append(cycle)
+        self.prev_majority = majority
+
+    # links
+
+    def _close(self, link):
+        fr = self.links[link]
+        self.links[link] = None
+        if fr.accepted and fr.taken < fr.n:
+            fr.event.short[link] = True
+
+    def _link_cycle(self, link, cycle, sample):
+        fr = self.links[link]
+        if fr is not None and cycle > fr.deadline:
+            self._close(link)
+            fr = None
+        if fr is not None:
+            if sample is None:
+                self._close(link)
+                return
+            eoe, word = sample
+            event = fr.event
+            if fr.accepted:
+                event.objects[link].append(decode(word, link, fr.taken))
+            else:
+                event.drops += 1
+            event.last_input = max(event.last_input, cycle)
+            fr.taken += 1
+            if eoe:
+                self._close(link)
+            elif fr.taken == fr.n:
+                if fr.accepted:
+                    event.long[link] = True
+                self._close(link)
+            return
+        if sample is None:
+            return
+        eoe, word = sample
+        event = self.current
+        event.last_input = max(event.last_input, cycle)
+        if (word >> 60) != LINK_TYPE[link]:
+            event.drops += 1
+            event.misaligned[link] = True
+            return
+        count = word & 0xFF
+        word_bx = (word >> 32) & 0xFFF
+        word_id = (word >> 44) & 0xFFFF
+        in_window = cycle - event.start < LINK_WINDOW
+        first = in_window and not event.window_used[link]
+        if in_window:
+            event.window_used[link] = True
+        wellformed = first and word_bx == event.bx
+        if wellformed:
+            event.wellformed[link] = word_id
+        accepted = wellformed and (not event.learned or word_id == event.expected_id)
+        fr = Frame(event, accepted, count)
+        if accepted:
+            event.accepted[link] = True
+            if count > MAX_LINK_OBJ:
+                event.long[link] = True
+        else:
+            event.misaligned[link] = True
+        self.links[link] = fr
+        if eoe or fr.n == 0:
+            if accepted and fr.n == 0 and not eoe:
+                event.long[link] = True
+            self._close(link)
+
+    # APB
+
+    def _apb_reset(self, cycle):
+        self.shadow = default_words(self.build.n_regions)
+        self.expected_crc = 0
+        self.irq_mask = 0
+        if self.commit is not None:
+            if self._pending(cycle) is None:
+                raise ModelAmbiguity("rst_apb in cycle %d may or may not meet a pending commit" % cycle)
+            self.last_crc = None
+            self.commit = None
+
+    def _apb(self, op, cycle, core):
+        addr = op.addr
+        build = self.build
+        if op.write:
+            err = self._apb_write(op, cycle, core)
+            if op.err is None:
+                op.err = err
+            elif op.err != err:
+                raise ModelAmbiguity("write in cycle %d expects err %d, model says %d" % (op.cycle, op.err, err))
+            return
+        err = 0
+        data = None
+        if addr == REG_ID:
+            data = BLOCK_ID
+        elif addr == REG_BUILD0:
+            data = build.n_trk | (N_HAD << 8) | (N_EM << 16) | (N_MU << 24)
+        elif addr == REG_BUILD1:
+            data = build.n_regions | (N_OUT << 8) | (build.orbit_bx << 16)
+        elif addr == REG_CTRL:
+            data = 0
+        elif addr == REG_STATUS:
+            data = self._status(cycle, core)
+        elif addr == REG_EXPECTED_CRC:
+            data = self.expected_crc
+        elif addr == REG_LAST_CRC:
+            if not any(c - READ_MARGIN <= cycle <= e + READ_MARGIN for c, e, _ in self.commit_ends):
+                data = self.last_crc if self.commit is None else None
+        elif addr == REG_IRQ_STATUS:
+            data = None
+        elif addr == REG_IRQ_MASK:
+            data = self.irq_mask
+        elif addr in EVENT_COUNTERS or addr in (REG_CNT_TIMING, REG_CNT_APPLIED, REG_CNT_REJECTED):
+            if core:
+                err = 1
+            else:
+                op.query = (addr, cycle)
+        elif SHADOW_BASE <= addr < SHADOW_BASE + 4 * CFG_WORDS and addr % 4 == 0:
+            data = self.shadow[(addr - SHADOW_BASE) // 4]
+        elif LIVE_BASE <= addr < LIVE_BASE + 4 * CFG_WORDS and addr % 4 == 0:
+            if core:
+                err = 1
+            else:
+                data = self._live(cycle, (addr - LIVE_BASE) // 4)
+        else:
+            err = 1
+            data = 0
+        op.err = err
+        op.data = data
+
+    def _apb_write(self, op, cycle, core):
+        addr = op.addr
+        if addr == REG_CTRL:
+            commit = bool(op.data & 1) and bool(op.strb & 1)
+            clear = bool(op.data & 2) and bool(op.strb & 1)
+            commit_bad = False
+            if commit:
+                if core:
+                    commit_bad = True
+                else:
+                    pending = self._pending(cycle)
+                    if pending is None:
+                        raise ModelAmbiguity("COMMIT in cycle %d while the commit state is open" % op.cycle)
+                    commit_bad = pending
+            clear_bad = clear and bool(core)
+            if commit_bad or clear_bad:
+                return 1
+            if commit:
+                crc = words_crc(self.shadow)
+                self.commit = Commit(op.cycle, self.shadow, crc, self.expected_crc, self.build)
+            if clear:
+                self.counter_bases.append(cycle)
+            return 0
+        if addr in (REG_EXPECTED_CRC, REG_IRQ_MASK, REG_IRQ_STATUS) or \
+                (SHADOW_BASE <= addr < SHADOW_BASE + 4 * CFG_WORDS and addr % 4 == 0):
+            if addr == REG_IRQ_STATUS:
+                return 0
+            if addr != REG_IRQ_MASK:
+                pending = self._pending(cycle)
+                if pending is None:
+                    raise ModelAmbiguity("write in cycle %d while the commit state is open" % op.cycle)
+                if pending:
+                    return 1
+            mask = 0
+            for byte in range(4):
+                if op.strb >> byte & 1:
+                    mask |= 0xFF << (8 * byte)
+            if addr == REG_EXPECTED_CRC:
+                self.expected_crc = (self.expected_crc & ~mask) | (op.data & mask)
+            elif addr == REG_IRQ_MASK:
+                self.irq_mask = ((self.irq_mask & ~mask) | (op.data & mask)) & 0xF
+            else:
+                index = (addr - SHADOW_BASE) // 4
+                value = (self.shadow[index] & ~mask) | (op.data & mask)
+                self.shadow[index] = value & word_mask(index)
+            return 0
+        return 1
+
+    def _near(self, cycles, cycle):
+        position = bisect.bisect_left(cycles, cycle - READ_MARGIN)
+        return position < len(cycles) and cycles[position] <= cycle + READ_MARGIN
+
+    def _status(self, cycle, core):
+        if self._near(self.reset_edges, cycle) or self._near(self.lock_changes, cycle) or \
+                self._near(self.learn_changes, cycle):
+            return None
+        for first, last in self.flip_cycles:
+            if first - READ_MARGIN <= cycle <= last + READ_MARGIN:
+                return None
+        if self.commit is not None and self.commit.maybe_since is not None:
+            return None
+        if self._pending(cycle) is not False or len(self.options) != 1 or self.rejected_bit is None:
+            return None
+        # the learned bit is decided at S + 16; a read close after that decision is left open above
+        epoch = self.options[0][0]
+        return (int(self.locked) | (int(self.learned) << 1) | ((epoch & 1) << 5) | (self.rejected_bit << 6) |
+                (int(bool(core)) << 7) | (epoch << 8))
+
+    def _live(self, cycle, index):
+        for first, last in self.flip_cycles:
+            if first - READ_MARGIN <= cycle <= last + READ_MARGIN:
+                return None
+        if len(self.options) != 1:
+            return None
+        return self.options[0][1][index] & word_mask(index)
+
+    # results
+
+    def _finish_events(self):
+        build = self.build
+        errors = self.marker_errors
+        for event in self.events:
+            if event.fate == "lost":
+                continue
+            position = bisect.bisect_left(errors, event.start)
+            event.timing_err = position < len(errors) and errors[position] <= event.start + SLOT_CYCLES - 1
+            for epoch, words in event.options:
+                output, counts = evaluate(event.objects, self._config(words), build)
+                counts["drops"] = event.drops
+                tag = {"event_id": event.event_id, "bx": event.bx, "epoch": epoch, "flags": event.flags(),
+                       "timing_err": event.timing_err, "learned": event.learned}
+                words_out = frame(output, tag, counts, build)
+                nobj = sum(c.nobj for _, c in output)
+                lost = (words_out[64] >> 52) & 0x3FF
+                if nobj + lost != event.input_count():
+                    raise AssertionError("object balance broken in slot at %d" % event.start)
+                counts["events"] = 1
+                for link in range(N_LINKS):
+                    counts["link%d" % link] = int(any(tag["flags"][link]))
+                event.results[epoch] = (words_out, counts)
+
+    def _finish_reads(self):
+        for op in self.stim.apb:
+            if op.query is None:
+                continue
+            addr, cycle = op.query
+            op.data = self._counter(addr, cycle)
+
+    def _counter(self, addr, cycle):
+        base_position = bisect.bisect_right(self.counter_bases, cycle) - 1
+        base = self.counter_bases[base_position] if base_position >= 0 else -1
+        if cycle - base <= READ_MARGIN + 2:
+            return None
+        if addr == REG_CNT_TIMING:
+            if self._near(self.marker_errors, cycle) or self._near(self.marker_errors, base):
+                return None
+            low = bisect.bisect_right(self.marker_errors, base)
+            high = bisect.bisect_left(self.marker_errors, cycle)
+            return high - low
+        if addr in (REG_CNT_APPLIED, REG_CNT_REJECTED):
+            total = 0
+            for first, last, commit in self.commit_ends:
+                if first - READ_MARGIN <= cycle <= last + READ_MARGIN:
+                    return None
+                if base < first and last < cycle and commit.good == (addr == REG_CNT_APPLIED):
+                    total += 1
+            return total
+        key = EVENT_COUNTERS[addr]
+        total = 0
+        for event in self.events:
+            if event.fate == "lost":
+                continue
+            last = self.build.last_cycle(event.start)
+            if last <= base - READ_MARGIN or last >= cycle + READ_MARGIN:
+                continue
+            if event.fate == "O" or abs(last - base) <= READ_MARGIN or abs(last - cycle) <= READ_MARGIN:
+                return None
+            values = {counts[key] for _, counts in event.results.values()}
+            if len(values) != 1:
+                return None
+            total += values.pop()
+        return total
+
+    def expected_lines(self):
+        lines = []
+        f_events = 0
+        for event in self.events:
+            last = self.build.last_cycle(event.start)
+            if event.fate == "O":
+                lines.append("O %d %d" % (event.start, last))
+            elif event.fate == "F":
+                f_events += 1
+                for epoch in sorted(event.results):
+                    words, _ = event.results[epoch]
+                    lines.append("F %d %d %d %d %d %s" % (
+                        event.start, last, event.last_input, event.input_count(), epoch,
+                        " ".join("%016x" % w for w in words)))
+        lines.append("E %d" % f_events)
+        return lines

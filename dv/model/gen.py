@@ -1,0 +1,725 @@
+#!/usr/bin/env python3
+"""Write the stimulus and expected files of one Dahlia-PF test scenario."""
+
+import argparse
+import os
+import random
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import dpf_model as m  # noqa: E402
+
+
+class Scenario:
+    """Traffic, APB and reset schedule of one test, on the slot grid of the first lock."""
+
+    def __init__(self, build, seed, comment):
+        self.build = build
+        self.stim = m.Stimulus(build)
+        self.stim.comments.append(comment)
+        self.rng = random.Random(seed)
+        self.lock = None
+        self.apb_cycles = set()
+        self.shadow = m.default_words(build.n_regions)
+        self.last_activity = 0
+
+    # schedule
+
+    def start(self, release=8, timing=20):
+        self.stim.reset(0, 1, 1)
+        self.stim.reset(release, 0, 0)
+        self.stim.timing(timing)
+        self.lock = timing
+
+    def slot_start(self, k):
+        return self.lock + m.SLOT_CYCLES * (k + 1)
+
+    def slot_bx(self, k):
+        return ((k + 1) * m.SLOT_BX) % self.build.orbit_bx
+
+    def boundary_after(self, cycle):
+        period = self.build.orbit_cycles
+        n = max(1, -(-(cycle - self.lock) // period))
+        return self.lock + n * period
+
+    def slot_of(self, cycle):
+        return (cycle - self.lock) // m.SLOT_CYCLES - 1
+
+    def commit_done(self, write_cycle):
+        """First cycle at which a commit written in write_cycle has surely ended."""
+        certain = write_cycle + m.DEADLINE + self.build.out_offset + m.SLOT_CYCLES + m.COMMIT_COPY_CYCLES + \
+            m.COMMIT_MARGIN
+        return self.boundary_after(certain + 1) + 2 * m.READ_MARGIN
+
+    def finish(self, tail=0):
+        self.stim.end = self.last_activity + m.DEADLINE + self.build.out_offset + m.SLOT_CYCLES + tail
+
+    # APB
+
+    def _free(self, cycle, exact):
+        while any(c in self.apb_cycles for c in (cycle - 1, cycle, cycle + 1)):
+            if exact:
+                raise ValueError("APB cycle %d is taken" % cycle)
+            cycle += 1
+        self.apb_cycles.add(cycle)
+        self.last_activity = max(self.last_activity, cycle)
+        return cycle
+
+    def write(self, cycle, addr, data, strb=0xF, exact=False):
+        return self.stim.write(self._free(cycle, exact), addr, data, strb)
+
+    def read(self, cycle, addr, exact=False):
+        return self.stim.read(self._free(cycle, exact), addr)
+
+    def shadow_write(self, cycle, index, data, strb=0xF, exact=False):
+        op = self.write(cycle, m.SHADOW_BASE + 4 * index, data, strb, exact)
+        mask = 0
+        for byte in range(4):
+            if strb >> byte & 1:
+                mask |= 0xFF << (8 * byte)
+        self.shadow[index] = ((self.shadow[index] & ~mask) | (data & mask)) & m.word_mask(index)
+        return op
+
+    def commit(self, cycle, words, good=True, at=None):
+        """Shadow writes, EXPECTED_CRC and COMMIT. Returns the cycle of the COMMIT write, which is exactly at
+        when given."""
+        if at is not None:
+            writes = len(words) + 1 if words or not good else 0
+            cycle = at - 2 * writes
+            for i in range(writes + 1):
+                self._free(cycle + 2 * i, True)
+                self.apb_cycles.discard(cycle + 2 * i)
+        for index, value in words:
+            cycle = self.shadow_write(cycle, index, value).cycle + 2
+        crc = m.words_crc(self.shadow)
+        if not good:
+            crc ^= 1 << self.rng.randrange(32)
+        if words or not good:
+            cycle = self.write(cycle, m.REG_EXPECTED_CRC, crc).cycle + 2
+        return self.write(cycle, m.REG_CTRL, 1).cycle
+
+    def read_counters(self, cycle):
+        for addr in sorted(m.EVENT_COUNTERS) + [m.REG_CNT_TIMING, m.REG_CNT_APPLIED, m.REG_CNT_REJECTED]:
+            cycle = self.read(cycle, addr).cycle + 2
+        return cycle
+
+    def read_ids(self, cycle):
+        for addr in (m.REG_ID, m.REG_BUILD0, m.REG_BUILD1, m.REG_STATUS):
+            cycle = self.read(cycle, addr).cycle + 2
+        return cycle
+
+    # links
+
+    def put(self, cycle, link, eoe, word):
+        self.stim.word(cycle, link, eoe, word)
+        self.last_activity = max(self.last_activity, cycle)
+
+    def send(self, k, link, objects, event_id, offset=0, count=None, bx=None, eoe=True, gap_after=None):
+        """Header at S + offset and its objects in the following cycles, eoe on the last word."""
+        start = self.slot_start(k) + offset
+        count = len(objects) if count is None else count
+        bx = self.slot_bx(k) if bx is None else bx
+        header = m.header_word(link, count, bx, event_id)
+        self.put(start, link, int(eoe and not objects), header)
+        cycle = start + 1
+        for i, word in enumerate(objects):
+            if gap_after is not None and i == gap_after:
+                cycle += 1
+            self.put(cycle, link, int(eoe and i == len(objects) - 1), word)
+            cycle += 1
+        return cycle
+
+    def send_event(self, k, content, event_id, offsets=None):
+        for link in range(m.N_LINKS):
+            if content[link] is not None:
+                offset = 0 if offsets is None else offsets[link]
+                self.send(k, link, content[link], event_id, offset)
+
+    # objects
+
+    def obj(self, pt, eta, phi, z0=0, qual=None):
+        if qual is None:
+            qual = self.rng.randrange(16)
+        return m.encode(max(0, min(pt, 0xFFFF)), max(-512, min(eta, 511)), phi % 1024,
+                        max(-512, min(z0, 511)), qual)
+
+    def random_obj(self, eta_range=(-300, 300), pt_range=(0, 400), z0_range=(-500, 500), phi=None):
+        r = self.rng
+        return self.obj(r.randint(*pt_range), r.randint(*eta_range), r.randrange(1024) if phi is None else phi,
+                        r.randint(*z0_range))
+
+    def random_event(self, sizes, **kw):
+        content = []
+        for link in range(m.N_LINKS):
+            content.append([self.random_obj(**kw) for _ in range(sizes[link])])
+        return content
+
+    def physics_event(self, n_pv, n_pu, n_had, n_em, n_mu, edge_bias=0.5):
+        """Vertex tracks, pile-up tracks and clusters, some near region edges and the phi wrap."""
+        r = self.rng
+        zv = r.randint(-250, 250)
+        tracks = []
+        for _ in range(n_pv):
+            tracks.append(self.obj(r.randint(8, 600), r.randint(-240, 240), r.randrange(1024),
+                                   zv + r.randint(-8, 8), r.randint(1, 15)))
+        for _ in range(n_pu):
+            tracks.append(self.obj(r.randint(2, 80), r.randint(-240, 240), r.randrange(1024),
+                                   r.randint(-480, 480), r.randint(0, 15)))
+        r.shuffle(tracks)
+        edges = [1024 * i // self.build.n_regions for i in range(self.build.n_regions)]
+
+        def cluster_phi():
+            if r.random() < edge_bias:
+                return (r.choice(edges) + r.randint(-12, 12)) % 1024
+            return r.randrange(1024)
+
+        def near_track():
+            trk = m.decode(r.choice(tracks), 0, 0) if tracks else None
+            if trk is None or r.random() < 0.4:
+                return r.randint(-240, 240), cluster_phi()
+            return trk.eta + r.randint(-25, 25), trk.phi + r.randint(-25, 25)
+
+        had, em, mu = [], [], []
+        for _ in range(n_had):
+            eta, phi = near_track()
+            had.append(self.obj(r.randint(4, 500), eta, phi))
+        for _ in range(n_em):
+            eta, phi = near_track()
+            em.append(self.obj(r.randint(4, 300), eta, phi))
+        for _ in range(n_mu):
+            eta, phi = near_track()
+            mu.append(self.obj(r.randint(10, 400), eta, phi))
+        return [tracks[0::2][:64], tracks[1::2][:64], had[:64], em[:64], mu[:64]]
+
+    def run(self, out_dir, name):
+        model = m.Model(self.stim)
+        model.run()
+        os.makedirs(out_dir, exist_ok=True)
+        with open(os.path.join(out_dir, name + ".stim"), "w") as handle:
+            handle.write("\n".join(self.stim.lines()) + "\n")
+        exp = model.expected_lines()
+        with open(os.path.join(out_dir, name + ".exp"), "w") as handle:
+            handle.write("\n".join(["# " + c for c in self.stim.comments] + exp) + "\n")
+        return model
+
+
+# Scenarios
+
+def full_occupancy(sc):
+    sc.start()
+    sc.read_ids(12)
+    for k in range(56):
+        content = sc.random_event([64] * 5, z0_range=(-40, 40))
+        sc.send_event(k, content, 0x1234 + k)
+    sc.read_counters(sc.slot_start(40) + 30)
+    sc.finish()
+
+
+def pileup(sc):
+    sc.start()
+    r = sc.rng
+    for k in range(64):
+        content = sc.physics_event(r.randint(8, 30), r.randint(15, 60), r.randint(10, 40), r.randint(5, 30),
+                                   r.randint(0, 4))
+        sc.send_event(k, content, 0x0100 + k)
+    sc.read_counters(sc.slot_start(50) + 30)
+    sc.finish()
+
+
+def empty(sc):
+    sc.start()
+    r = sc.rng
+    for k in range(30):
+        pattern = k % 5
+        if pattern == 0:
+            content = [[] for _ in range(5)]
+        elif pattern == 1:
+            content = [None] * 5
+        elif pattern == 2:
+            content = [[] if link < 2 else None for link in range(5)]
+        elif pattern == 3:
+            content = [[] for _ in range(5)]
+            content[r.randrange(5)] = [sc.random_obj() for _ in range(r.randint(1, 5))]
+        else:
+            content = [[] if link % 2 else None for link in range(5)]
+        sc.send_event(k, content, 0x2000 + k, offsets=[r.randint(0, 15) for _ in range(5)])
+    sc.read_counters(sc.slot_start(25) + 30)
+    sc.finish(tail=300)
+
+
+def halo_wrap(sc):
+    sc.start()
+    r = sc.rng
+    n = sc.build.n_regions
+    edges = [1024 * i // n for i in range(n)]
+    for k in range(40):
+        content = [[] for _ in range(5)]
+        for _ in range(r.randint(10, 30)):
+            edge = r.choice(edges)
+            eta = r.choice([r.randint(-200, 200), r.randint(-275, -240), r.randint(240, 275)])
+            phi = (edge + r.randint(-24, 24)) % 1024
+            pt = r.randint(5, 300)
+            z0 = r.randint(-30, 30)
+            link = r.randrange(2)
+            content[link].append(sc.obj(pt, eta, phi, z0, r.randint(1, 15)))
+            # a cluster of the same particle just across the boundary
+            partner = r.choice([2, 3, 3, 4])
+            d_phi = r.randint(-14, 14)
+            content[partner].append(sc.obj(pt + r.randint(-40, 60), eta + r.randint(-6, 6), phi + d_phi))
+        content = [c[:64] for c in content]
+        sc.send_event(k, content, 0x0FF0 + k)
+    sc.finish()
+
+
+def ties(sc):
+    sc.start()
+    r = sc.rng
+    n = sc.build.n_regions
+    for k in range(24):
+        center_phi = 1024 * (k % n) // n + 40
+        eta = r.randint(-100, 100)
+        trk0, trk1, had, em, mu = [], [], [], [], []
+        d = r.randint(2, 9)
+        pt = r.randint(20, 200)
+        variant = k % 6
+        if variant == 0:
+            # EM cluster between two equal tracks
+            trk0 += [sc.obj(pt, eta + d, center_phi, 0, 5)]
+            trk1 += [sc.obj(pt, eta - d, center_phi, 0, 5)]
+            em += [sc.obj(pt + r.randint(-5, 5), eta, center_phi)]
+        elif variant == 1:
+            # muon between two tracks, and a second muon at the same distance
+            trk0 += [sc.obj(pt + 3, eta, center_phi + d, 0, 5)]
+            trk1 += [sc.obj(pt, eta, center_phi - d, 0, 5)]
+            mu += [sc.obj(pt, eta, center_phi), sc.obj(pt, eta, center_phi)]
+        elif variant == 2:
+            # two EM clusters at equal distance from one track
+            trk0 += [sc.obj(pt, eta, center_phi, 0, 5)]
+            em += [sc.obj(pt, eta + d, center_phi), sc.obj(pt, eta - d, center_phi)]
+        elif variant == 3:
+            # more equal-pT tracks than a region keeps
+            for i in range(40):
+                (trk0 if i % 2 else trk1).append(sc.obj(pt, eta + i, center_phi + (i % 7), 0, 5))
+        elif variant == 4:
+            # hadronic cluster at exactly its threshold and a track halfway between two clusters
+            thr = ((1 << (pt + 100).bit_length() - 1) >> 1) + 16 + 4 * min(abs(eta) >> 7, 3)
+            trk0 += [sc.obj(pt, eta, center_phi, 0, 5)]
+            had += [sc.obj(pt + thr, eta + d, center_phi), sc.obj(pt + thr + 1, eta - d, center_phi)]
+            trk1 += [sc.obj(pt, eta, center_phi + 200, 0, 5)]
+            had += [sc.obj(pt + 100, eta, center_phi + 200 + d)]
+        else:
+            # equal-pT candidates in different regions and slots
+            for region in range(n):
+                phi = 1024 * region // n + 30
+                trk0.append(sc.obj(pt, eta, phi, 0, 5))
+                had.append(sc.obj(pt, eta + 60, phi + 60))
+                em.append(sc.obj(pt, eta - 60, phi))
+                mu.append(sc.obj(pt, eta + 120, phi))
+        sc.send_event(k, [trk0, trk1, had, em, mu], 0x3000 + k)
+    sc.finish()
+
+
+def link_errors(sc):
+    sc.start()
+    r = sc.rng
+    errors = ["valid_low", "valid_low_rest", "early_eoe", "missing_eoe", "count_high", "count_high_extra",
+              "stray", "wrong_bx", "wrong_id", "missing", "window_last", "window_late", "window_full",
+              "second_header", "header_early"]
+    k = 0
+    source_id = 0x7F00
+    schedule = []
+    for round_ in range(3):
+        for error in errors:
+            schedule.append((error, (round_ + errors.index(error)) % 5))
+    slots = 4 + 2 * len(schedule) + 2
+    plan = {}
+    for i, (error, link) in enumerate(schedule):
+        plan[4 + 2 * i] = (error, link)
+    busy = [0] * 5
+    for k in range(slots):
+        content = [[sc.random_obj() for _ in range(r.randint(3, 12))] for _ in range(5)]
+        event_id = source_id + k
+        S = sc.slot_start(k)
+        if k not in plan:
+            offsets = [max(r.choice([0, 15, r.randint(0, 15)]), busy[link] - S) for link in range(5)]
+            sc.send_event(k, content, event_id, offsets=offsets)
+            continue
+        error, bad = plan[k]
+        for link in range(5):
+            if link != bad:
+                sc.send(k, link, content[link], event_id, r.choice([0, 15]))
+        objs = [sc.random_obj() for _ in range(10)]
+        if error == "valid_low":
+            sc.send(k, bad, objs[:5], event_id, count=10, eoe=False)
+        elif error == "valid_low_rest":
+            sc.send(k, bad, objs, event_id, gap_after=5)
+        elif error == "early_eoe":
+            sc.send(k, bad, objs[:6], event_id, count=10)
+        elif error == "missing_eoe":
+            sc.send(k, bad, objs, event_id, eoe=False)
+        elif error == "count_high":
+            sc.send(k, bad, [sc.random_obj() for _ in range(64)], event_id, count=80, eoe=False)
+        elif error == "count_high_extra":
+            end = sc.send(k, bad, [sc.random_obj() for _ in range(64)], event_id, count=100, eoe=False)
+            sc.put(end, bad, 1, sc.random_obj())
+        elif error == "stray":
+            sc.put(S + 1, bad, 0, sc.random_obj())
+            sc.send(k, bad, objs, event_id, offset=3)
+        elif error == "wrong_bx":
+            sc.send(k, bad, objs, event_id, bx=sc.slot_bx(k) + 6)
+        elif error == "wrong_id":
+            sc.send(k, bad, objs, event_id + 5)
+        elif error == "missing":
+            pass
+        elif error == "window_last":
+            sc.send(k, bad, objs, event_id, offset=15)
+        elif error == "window_late":
+            sc.send(k, bad, objs, event_id, offset=16)
+        elif error == "window_full":
+            busy[bad] = sc.send(k, bad, [sc.random_obj() for _ in range(64)], event_id, offset=15)
+        elif error == "second_header":
+            sc.send(k, bad, [], event_id)
+            sc.send(k, bad, objs, event_id, offset=2)
+        elif error == "header_early":
+            # header in the last cycle of the previous slot, outside any window
+            sc.send(k - 1, bad, objs[:3], event_id, offset=65)
+    sc.read_counters(sc.slot_start(slots - 3) + 30)
+    sc.finish()
+
+
+def id_learning(sc):
+    sc.start()
+    r = sc.rng
+    source = 0xFFFC
+
+    def event(k, links, event_id, bad=None):
+        for link in links:
+            objs = [sc.random_obj() for _ in range(r.randint(1, 8))]
+            if link == bad:
+                sc.send(k, link, objs, event_id, bx=sc.slot_bx(k) ^ 1)
+            else:
+                sc.send(k, link, objs, event_id, r.randint(0, 15))
+
+    k = 0
+    # links come up one by one, the first header carries a wrong BX
+    event(k, [0], source + k, bad=0)
+    for up in range(2, 6):
+        k += 1
+        event(k, range(up), (source + k) & 0xFFFF)
+    for _ in range(6):
+        k += 1
+        event(k, range(5), (source + k) & 0xFFFF)
+    # one link with a wrong ID
+    k += 1
+    for link in range(5):
+        sc.send(k, link, [sc.random_obj()], (source + k + (7 if link == 2 else 0)) & 0xFFFF)
+    # two links agree on a wrong ID, three are right
+    k += 1
+    for link in range(5):
+        sc.send(k, link, [sc.random_obj()], (source + k + (9 if link < 2 else 0)) & 0xFFFF)
+    # three slots of a jumped ID, then the old sequence again: no relearn
+    for i in range(3):
+        k += 1
+        event(k, range(5), (source + k + 0x100) & 0xFFFF)
+    for _ in range(3):
+        k += 1
+        event(k, range(5), (source + k) & 0xFFFF)
+    # the source counter jumps for good: relearn after four slots
+    source = (source + 0x5A5A) & 0xFFFF
+    for _ in range(8):
+        k += 1
+        event(k, range(5), (source + k) & 0xFFFF)
+    # a majority of only three links with the other two silent
+    for _ in range(3):
+        k += 1
+        event(k, range(3), (source + k) & 0xFFFF)
+    k += 1
+    event(k, range(5), (source + k) & 0xFFFF)
+    sc.read(sc.slot_start(k) + 40, m.REG_STATUS)
+    sc.finish()
+
+
+def timing_errors(sc):
+    sc.start()
+    r = sc.rng
+    for k in range(40):
+        content = sc.random_event([r.randint(0, 10) for _ in range(5)])
+        sc.send_event(k, content, 0x4000 + k)
+    injections = []
+    S = sc.slot_start(3)
+    injections.append((S + 11, 0, 0))          # missing bx marker
+    S = sc.slot_start(6)
+    injections.append((S + 5, 1, 0))           # extra bx marker
+    injections.append((S + 65, 1, 0))          # extra marker in the last cycle of the span
+    S = sc.slot_start(9)
+    injections.append((S, 1, 1))               # orbit marker at a slot that is not an orbit boundary
+    boundary = sc.boundary_after(sc.slot_start(14))
+    injections.append((boundary, 1, 0))        # missing orbit marker
+    S = sc.slot_start(20)
+    injections.append((S, 0, 1))               # orbit without bx marker
+    S = sc.slot_start(24)
+    for offset in range(3, 30, 2):
+        injections.append((S + offset, 1, 1))  # a burst
+    for cycle, bx, orbit_level in injections:
+        sc.stim.marker_override(cycle, bx, orbit_level)
+    sc.read_counters(sc.slot_start(32) + 20)
+    sc.finish()
+
+
+def random_config_change(sc):
+    """A few shadow words with random but legal contents."""
+    r = sc.rng
+    n = sc.build.n_regions
+    changes = []
+    for _ in range(r.randint(1, 6)):
+        kind = r.randrange(9)
+        if kind == 0:
+            changes.append((0, r.randint(0, 40) | (r.randint(0, 40) << 8)))
+        elif kind == 1:
+            changes.append((r.choice([1, 2, 3]), r.choice([r.randint(0, 3000), r.randint(0, 16383)])))
+        elif kind == 2:
+            changes.append((4, r.randint(0, 40) | (r.randint(0, 2000) << 16)))
+            changes.append((5, r.randint(0, 15) | (r.randint(0, 15) << 4)))
+        elif kind == 3:
+            changes.append((6, r.randint(0, 1023)))
+            changes.append((7, r.randint(0, 16383) | (r.randint(0, 400) << 16)))
+        elif kind == 4:
+            changes.append((8, r.randint(-12000, 12000) & 0xFFFF))
+            changes.append((9, r.randint(0, 30)))
+        elif kind == 5:
+            region = r.randrange(n)
+            lo = r.randint(-300, 100)
+            changes.append((16 + 4 * region, (lo & 0x3FF) | ((r.randint(lo, 300) & 0x3FF) << 16)))
+            changes.append((17 + 4 * region, r.randrange(1024) | (r.randrange(1024) << 16)))
+        elif kind == 6:
+            region = r.randrange(n)
+            changes.append((18 + 4 * region, (r.randint(-4000, 9000) & 0xFFFF) | (r.randint(0, 8000) << 16)))
+        elif kind == 7:
+            index = r.choice([64, 96]) + r.randrange(32)
+            changes.append((index, r.randrange(1 << 32)))
+        else:
+            index = 128 + r.randrange(128)
+            changes.append((index, r.randint(0, 256) | (r.randint(0, 256) << 16)))
+    return changes
+
+
+def steady_traffic(sc, first, last, sizes=(0, 10), base_id=0x5000):
+    r = sc.rng
+    for k in range(first, last):
+        content = sc.random_event([r.randint(*sizes) for _ in range(5)])
+        sc.send_event(k, content, base_id + k)
+
+
+def commits(sc):
+    sc.start()
+    r = sc.rng
+    cycle = sc.slot_start(2)
+    count = 0
+    while count < 200:
+        cycle += r.randint(0, 200)
+        changes = random_config_change(sc)
+        good = r.random() < 0.8
+        commit_cycle = sc.commit(cycle, changes, good)
+        count += 1
+        cycle = sc.commit_done(commit_cycle)
+        index = r.choice([i for i, _ in changes])
+        cycle = sc.read(cycle, m.SHADOW_BASE + 4 * index).cycle + 2
+        cycle = sc.read(cycle, m.LIVE_BASE + 4 * index).cycle + 2
+        cycle = sc.read(cycle, m.REG_STATUS).cycle + 2
+        if count % 20 == 0:
+            cycle = sc.read(cycle, m.REG_LAST_CRC).cycle + 2
+            cycle = sc.read_counters(cycle)
+    steady_traffic(sc, 0, sc.slot_of(cycle) + 4, sizes=(0, 8))
+    sc.finish()
+
+
+def commit_races(sc):
+    sc.start()
+    r = sc.rng
+
+    def flip_at(boundary, changes):
+        """A good commit placed so that it can only apply at this boundary."""
+        return sc.commit(boundary - 700 - 6 * len(changes) - 8, changes)
+
+    # a flip, then commits at several distances from it, good and bad
+    boundary = sc.boundary_after(sc.slot_start(2) + 900)
+    for distance, good in ((2, True), (3, True), (8, True), (16, False), (37, False), (100, True), (251, True),
+                           (400, False)):
+        flip_at(boundary, random_config_change(sc))
+        # close to the flip there is no time to change the shadow, so the COMMIT goes alone
+        changes = [(1, r.randint(100, 900))] if distance > 12 else []
+        c = sc.commit(0, changes, good, at=boundary + distance - 1)
+        # pending: COMMIT, shadow and EXPECTED_CRC writes are refused, the shadow reads the locked value
+        sc.write(c + 20, m.REG_CTRL, 1)
+        sc.write(c + 24, m.SHADOW_BASE + 4, 123)
+        sc.read(c + 28, m.SHADOW_BASE + 4)
+        sc.write(c + 32, m.REG_EXPECTED_CRC, 0)
+        sc.write(c + 36, m.REG_CTRL, 3)
+        sc.write(c + 40, m.LIVE_BASE + 8, 5)
+        sc.read(c + 44, m.REG_EXPECTED_CRC)
+        done = sc.commit_done(c)
+        sc.read(done, m.REG_STATUS)
+        sc.read(done + 4, m.REG_LAST_CRC)
+        sc.read(done + 8, m.LIVE_BASE + 4)
+        boundary = sc.boundary_after(done + 900)
+
+    # COMMIT in the cycle of an orbit boundary and in the cycle before
+    for lead in (1, 2):
+        c = sc.commit(0, [(2, r.randint(100, 900))], at=boundary - lead - 1)
+        done = sc.commit_done(c)
+        sc.read(done, m.REG_STATUS)
+        boundary = sc.boundary_after(done + 900)
+
+    # a bad CRC with the pipeline full
+    c = sc.commit(boundary + 100, [(3, 999)], good=False)
+    done = sc.commit_done(c)
+    sc.read(done, m.REG_STATUS)
+    sc.read(done + 4, m.REG_LAST_CRC)
+    sc.read_counters(done + 8)
+
+    # writes that are always refused
+    cycle = done + 100
+    for addr in (m.REG_ID, m.REG_STATUS, m.REG_LAST_CRC, m.REG_CNT_EVENTS, m.LIVE_BASE, m.LIVE_BASE + 0x3FC,
+                 0x01C, 0x3FC, 0x030):
+        cycle = sc.write(cycle, addr, 0xFFFFFFFF).cycle + 2
+    for addr in (0x01C, 0x07C, 0x100, m.REG_CTRL, m.REG_IRQ_MASK):
+        cycle = sc.read(cycle, addr).cycle + 2
+    cycle = sc.write(cycle, m.SHADOW_BASE + 4 * 18, 0x12345678, strb=0x5).cycle + 2
+    cycle = sc.read(cycle, m.SHADOW_BASE + 4 * 18).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0xFFFFFFFF, strb=0x1).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + 2
+    cycle = sc.write(cycle, m.REG_CTRL, 2).cycle + 2
+    cycle = sc.read_counters(cycle + 100)
+
+    steady_traffic(sc, 0, sc.slot_of(cycle) + 4, sizes=(20, 64))
+    sc.finish()
+
+
+def resets(sc):
+    sc.start()
+    r = sc.rng
+    oo = sc.build.out_offset
+    reset_cycles = []
+
+    def pulse(cycle, core, apb, length=5, first_read=False):
+        release = cycle + length
+        sc.stim.reset(cycle, core, apb)
+        sc.stim.reset(release, 0, 0)
+        reset_cycles.append((cycle, release))
+        if apb:
+            sc.shadow = m.default_words(sc.build.n_regions)
+        # first cycle after the reset carries an APB access
+        if first_read:
+            sc.read(release - 1, m.REG_ID, exact=True)
+            sc.shadow_write(release + 1, 9, r.randint(0, 30), exact=True)
+        else:
+            sc.shadow_write(release - 1, 9, r.randint(0, 30), exact=True)
+            sc.read(release + 1, m.REG_BUILD1, exact=True)
+        sc.read(release + 20, m.REG_STATUS)
+        return release
+
+    # core reset alone and APB reset alone, mid-traffic
+    cycle = sc.slot_start(8) + 23
+    pulse(cycle, 1, 0)
+    cycle = sc.slot_start(26) + 41
+    release = pulse(cycle, 0, 1, first_read=True)
+
+    # both resets during each phase of a commit
+    boundary = sc.boundary_after(release + 800)
+    for core, apb in ((1, 0), (0, 1)):
+        for phase in ("drain", "copy", "orbit"):
+            sc.commit(boundary - 700 - 40, random_config_change(sc))
+            if phase == "orbit":
+                c = sc.commit(boundary + m.DEADLINE + oo + 20, [(1, r.randint(1, 999))])
+                at = c + 420
+            else:
+                c = sc.commit(boundary + 5, [(1, r.randint(1, 999))])
+                drain_end = boundary - m.SLOT_CYCLES + m.DEADLINE + oo
+                at = c + 40 if phase == "drain" else drain_end + 128
+            release = pulse(at, core, apb, first_read=(phase == "copy"))
+            sc.read(release + 30, m.REG_LAST_CRC)
+            boundary = sc.boundary_after(release + 1700)
+    # a commit after all that still applies
+    c = sc.commit(boundary - 700 - 40, [(3, 777)])
+    done = sc.commit_done(c)
+    sc.read(done, m.REG_STATUS)
+    sc.read(done + 4, m.LIVE_BASE + 12)
+    last = sc.slot_of(done) + 12
+
+    # a core reset in the cycle after an event's last output word
+    pulse(sc.build.last_cycle(sc.slot_start(last - 9)) + 1, 1, 0)
+
+    # source IDs far from 0 keep counting through the resets
+    for k in range(last):
+        content = sc.random_event([r.randint(0, 12) for _ in range(5)])
+        sc.send_event(k, content, (0xC000 + k) & 0xFFFF)
+    # a link word in the first cycle after every reset, unless the traffic has one there already
+    for _, release in reset_cycles:
+        if not sc.stim.words.get(release):
+            sc.put(release, 4, 1, m.header_word(4, 0, 0, 0))
+    sc.read_counters(sc.slot_start(last - 2) + 30)
+    sc.finish()
+
+
+def saturation(sc):
+    sc.start()
+    r = sc.rng
+    n = sc.build.n_regions
+    hi = 1024 // n - 1
+    for k in range(8):
+        content = []
+        for link in range(5):
+            objs = [sc.obj(r.randint(1, 3000), r.randint(-200, 200), r.randint(20, hi - 20), r.randint(-40, 40),
+                           r.randint(0, 15)) for _ in range(64)]
+            content.append(objs)
+        if k % 2:
+            # a few objects outside the sector as well
+            for i in range(0, 64, 9):
+                content[2][i] = sc.obj(r.randint(1, 3000), r.choice([-400, 400]), 50)
+        sc.send_event(k, content, 0x8000 + k)
+    sc.read_counters(sc.slot_start(7) + 30)
+    sc.finish()
+
+
+SCENARIOS = {
+    "full_occupancy": (full_occupancy, 11, "56 back-to-back events with 64 objects on all five links"),
+    "pileup": (pileup, 12, "vertex and pile-up tracks, neutrals near region edges and across the phi wrap"),
+    "empty": (empty, 13, "count-0 headers, slots without headers, mixed silent and empty links"),
+    "halo_wrap": (halo_wrap, 14, "tracks and clusters straddling region boundaries, the eta edges and the phi wrap"),
+    "ties": (ties, 15, "equal dR2 for EM clusters, muons and hadronic clusters, equal pT in truncation and sorting"),
+    "link_errors": (link_errors, 16, "short, long, stray, wrong BX and ID, missing frames, window edges, "
+                                     "each mid-run with the next event intact"),
+    "id_learning": (id_learning, 17, "bad first header, links coming up one by one, ID wrap, glitches and relearn"),
+    "timing_errors": (timing_errors, 18, "missing, extra and misplaced bx and orbit markers after lock"),
+    "commits": (commits, 19, "200 random commits of bounds, cones, thresholds and tables, some with a bad CRC"),
+    "commit_races": (commit_races, 20, "commits close to flips and orbit boundaries, refused accesses while "
+                                       "pending, a bad CRC with the pipeline full"),
+    "resets": (resets, 21, "core and APB resets alone and in each commit phase, accesses right after release"),
+    "saturation": (saturation, 22, "every object of full events in region 0, lost count and saturated region field"),
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", required=True, choices=sorted(SCENARIOS) + ["all"])
+    parser.add_argument("--regions", type=int, default=6)
+    parser.add_argument("--tracks", type=int, default=24)
+    parser.add_argument("--orbit", type=int, default=72)
+    parser.add_argument("--out", default="/work/build/model")
+    args = parser.parse_args()
+    build = m.Build(args.regions, args.tracks, args.orbit)
+    names = sorted(SCENARIOS) if args.test == "all" else [args.test]
+    for name in names:
+        func, seed, comment = SCENARIOS[name]
+        begin = time.time()
+        sc = Scenario(build, seed * 1000 + args.regions * 40 + args.tracks, "%s: %s" % (name, comment))
+        func(sc)
+        model = sc.run(args.out, name)
+        frames = sum(1 for e in model.events if e.fate == "F")
+        print("%-15s %5d frames %7d cycles %6.1f s" % (name, frames, sc.stim.end, time.time() - begin))
+
+
+if __name__ == "__main__":
+    main()
