@@ -1,0 +1,52 @@
+# Dahlia-PF build, lint and test entry points
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+export LC_ALL := C
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+# Shipped builds: name:regions:tracks
+BUILDS := default:6:24 r4:4:24 r5:5:24 r7:7:24 r8:8:24 r9:9:24 t16:6:16 t32:6:32
+
+.PHONY: all lint test elab tables unit top weight regs model-check mutants synth clean
+
+all: lint test elab
+
+tables:
+	$(PYTHON) scripts/gen_tables.py rtl/dpf_tables_pkg.sv
+	git diff --exit-code rtl/dpf_tables_pkg.sv
+
+lint:
+	scripts/lint.sh $(BUILDS)
+
+elab:
+	scripts/elab.sh $(BUILD)/elab
+
+regs:
+	dv/tests/regs/run.sh $(BUILD)/regs
+
+model-check:
+	$(PYTHON) -m unittest discover -s dv/model -p 'test_*.py'
+
+unit:
+	scripts/run_units.sh $(BUILD)/unit
+
+top:
+	scripts/run_tops.sh $(BUILD)
+
+weight:
+	$(PYTHON) dv/model/weight_accuracy.py
+
+test: regs model-check unit top weight
+	scripts/summary.sh $(BUILD)
+
+mutants:
+	scripts/run_mutants.sh $(BUILD)/mutants
+
+synth:
+	syn/run_synth.sh $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)
