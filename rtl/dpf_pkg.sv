@@ -54,7 +54,6 @@ package dpf_pkg;
   localparam int unsigned HDR_TYPE_LSB = 60;
   localparam int unsigned HDR_TYPE_W = 4;
 
-  localparam int unsigned LINK_TRK0 = 0;
   localparam int unsigned LINK_TRK1 = 1;
   localparam int unsigned LINK_HAD = 2;
   localparam int unsigned LINK_EM = 3;
@@ -279,6 +278,8 @@ package dpf_pkg;
   endfunction
 
   // Object word decode
+  // The reserved bits of an object word are ignored by design.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic dpf_obj_t dpf_decode(input logic [63:0] word);
     dpf_obj_t obj;
     obj.pt = word[OBJ_PT_LSB+:PT_W];
@@ -288,6 +289,7 @@ package dpf_pkg;
     obj.qual = word[OBJ_QUAL_LSB+:QUAL_W];
     return obj;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Default configuration of a build
   function automatic dpf_cfg_t dpf_cfg_default(input int unsigned n_regions);

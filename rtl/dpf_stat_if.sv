@@ -3,7 +3,10 @@ interface dpf_stat_if;
   import dpf_pkg::*;
 
   logic event_done;
+  // The configuration unit reads only the bank and the error fields of the tag.
+  /* verilator lint_off UNUSEDSIGNAL */
   dpf_tag_t tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   dpf_causes_t causes;
   logic id_learned;
 
