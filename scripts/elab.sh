@@ -4,7 +4,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 out=${1:-build/elab}
 mkdir -p "$out"
-files=$(grep -v '^#' rtl/dpf.f | grep -v '^$' | tr '\n' ' ')
+files=$(grep -v '^//' rtl/dpf.f | grep -v '^$' | tr '\n' ' ')
 log="$out/elab.log"
 if ! yosys -l "$log" -q -p "
   read_slang --top dpf_top ${files};

@@ -2,8 +2,8 @@
 # Verilator -Wall and slang on every shipped build
 set -euo pipefail
 cd "$(dirname "$0")/.."
-files=$(grep -v '^#' rtl/dpf.f | grep -v '^$')
-chk=$(grep -v '^#' rtl/dpf_chk.f | grep -v '^$')
+files=$(grep -v '^//' rtl/dpf.f | grep -v '^$')
+chk=$(grep -v '^//' rtl/dpf_chk.f | grep -v '^$')
 status=0
 for spec in "$@"; do
   IFS=: read -r name regions tracks <<<"$spec"

@@ -7,7 +7,7 @@ SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
 export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\#' $(RTL_DIR)/dpf.f | grep -v '^$$' | sed 's,^rtl/,,'))
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^//' $(RTL_DIR)/dpf.f | grep -v '^$$' | sed 's,^rtl/,,'))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
