@@ -404,8 +404,8 @@ and e = L - 9 otherwise.
    LOG2[k2], and alpha = (2839 x l2) >> 14. Alpha is signed with 10 fraction bits.
 6. With diff = alpha - median of the region: w = 0 when diff <= 0. Otherwise x = (min(diff, 65535) x inv_rms) >> 12,
    idx = min(x >> 4, 255), and w = weight[idx].
-7. The weighted pT is (pT x w) >> 8. A neutral whose weighted pT is 0 or below min_wpt is removed and counted as a
-   pile-up removal. Otherwise its pT becomes the weighted pT.
+7. The weighted pT is (pT x w) >> 8, saturated at 65535 (weights above 256 can raise it). A neutral whose weighted
+   pT is 0 or below min_wpt is removed and counted as a pile-up removal. Otherwise its pT becomes the weighted pT.
 
 RECIP[k] = round(65536 / (64 + k + 0.5)) and LOG2[k] = round(4096 log2(1 + (k + 0.5) / 128)), with halves rounded
 to even. The weight table is configuration. Its default is round(256 erf(u / sqrt(2))) at u = (i + 0.5) / 64, which

@@ -52,7 +52,7 @@ fi
 
 # Build once per size, rebuilt when a source is newer than the binary
 sources() {
-  for list in "$rtl_list" dv/tb/dpf_tb.f; do
+  for list in "$rtl_list" rtl/dpf_chk.f dv/tb/dpf_tb.f; do
     echo "$list"
     grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*[-+#]' -e '^[[:space:]]*//' "$list"
   done
@@ -73,11 +73,11 @@ mkdir -p "$sim_dir"
     done
   fi
   if [ $stale -eq 1 ]; then
-    verilator --binary --timing --assert -O2 -j 0 \
+    verilator --binary --timing --assert -O2 -j "${BUILD_JOBS:-0}" \
       --x-assign unique --x-initial unique --timescale 1ns/1ps \
       --top-module dpf_tb_top \
       -GN_REGIONS="$regions" -GN_TRK="$tracks" -GORBIT_BX="$orbit_bx" \
-      -f "$rtl_list" -f dv/tb/dpf_tb.f \
+      -f "$rtl_list" -f rtl/dpf_chk.f -f dv/tb/dpf_tb.f \
       --Mdir "$sim_dir/obj" -o "$binary" >"$sim_dir/build.log" 2>&1 || {
       cat "$sim_dir/build.log" >&2
       echo "ERROR: build failed, see $sim_dir/build.log" >&2

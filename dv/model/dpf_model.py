@@ -533,9 +533,7 @@ def puppi_region(cands, vertex_z0, cfg, region_index, build, trace=None):
             continue
         a = alpha(n, compatible, cfg)
         w = weight(a, bounds, cfg.weight)
-        weighted = (n.pt * w) >> 8
-        if weighted > 0xFFFF:
-            raise ModelAmbiguity("weighted pT %d does not fit 16 bits" % weighted)
+        weighted = min((n.pt * w) >> 8, 0xFFFF)
         if trace is not None:
             trace.append((region_index, n.slot, n.pt, a, w, weighted))
         if weighted == 0 or weighted < cfg.min_wpt:
