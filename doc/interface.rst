@@ -156,8 +156,9 @@ The timing unit counts cycles within a bunch crossing (0 to 10) and bunch crossi
 and that cycle becomes cycle 0 of bunch crossing 0. From then on the counters free-run. Only a core reset unlocks
 them.
 
-After lock, a marker error is a cycle in which ``bx_marker`` differs from (cycle = 0), or ``orbit_marker`` differs
-from (cycle = 0 and bunch crossing = 0). A marker error is counted and flagged but never moves the counters.
+From the cycle after the locking cycle, a marker error is a cycle in which ``bx_marker`` differs from (cycle = 0), or
+``orbit_marker`` differs from (cycle = 0 and bunch crossing = 0). A marker error is counted and flagged but never
+moves the counters.
 
 A slot starts at cycle 0 of every bunch crossing that is a multiple of 6. We call that cycle S. The first slot that is
 processed starts 66 cycles after the locking cycle (bunch crossing 6). Every later slot start is processed. Slot
@@ -251,8 +252,8 @@ A link sends, per event, one header and then ``count`` object words in consecuti
 the last word (on the header when ``count`` is 0). Up to 64 objects are taken per frame.
 
 Each link is handled on its own, word by word, with ``link_valid`` high. Before the first processed slot starts
-every word is ignored. A word that arrives while no frame is open is examined as follows. Its slot is the slot whose
-span contains it.
+every word is ignored. While a frame is open every valid word is one of its objects, even a header-shaped one. A word
+that arrives while no frame is open is examined as follows. Its slot is the slot whose span contains it.
 
 1. A word that is not header-shaped is a stray. It is dropped, counted as one dropped object of its slot, and raises
    the misaligned flag of its slot. The next word is examined again.
@@ -261,7 +262,8 @@ span contains it.
    the event ID is not learned yet or its event ID field equals the expected event ID of the slot. It opens an
    accepted frame.
 3. Any other header-shaped word is rejected. It raises the misaligned flag of its slot and opens a rejected frame.
-   The objects of a rejected frame are dropped and counted as dropped objects of that slot.
+   The objects of a rejected frame are dropped and counted as dropped objects of that slot. Headers, accepted or
+   rejected, are never counted as objects.
 
 A frame with n = min(``count``, 64) belongs to the slot of its header, and D below is that slot's deadline. It closes
 at the first of these:
@@ -304,7 +306,10 @@ majority ID, an event ID carried by the well-formed headers of at least three li
   a majority ID that differs from their expected ID, and each of those majority IDs is one more than the one before,
   the expected ID of the next slot becomes the last majority ID plus one.
 
-All ID arithmetic is modulo 2^16. A core reset forgets the ID. A single bad header therefore costs at most its own
+A slot with no majority ID, or with a majority ID equal to its expected ID, ends a run of differing slots, and a
+relearn starts a new run. An event carries the learned state and the expected ID as they stood at its slot start, so
+the event of the slot in which the ID is learned is still reported as not learned. All ID arithmetic is modulo 2^16.
+A core reset forgets the ID. A single bad header therefore costs at most its own
 link's data for one event.
 
 Event contents
@@ -597,7 +602,9 @@ Registers
 
 The APB slave has no wait states. ``pready`` is high except while ``rst_apb`` is high, when it is low and no transfer
 completes. A transfer completes in the access phase (``psel`` and ``penable`` high). Reads ignore ``pstrb``. A write
-changes only the bytes whose strobe is set. Unmapped addresses return ``pslverr`` and read as 0.
+changes only the bytes whose strobe is set. Unmapped and unaligned addresses return ``pslverr`` and read as 0. A read
+that returns ``pslverr`` reads as 0. IRQ_STATUS and IRQ_MASK writes never return ``pslverr``, and they act on
+bits 3:0 only when strobe 0 is set.
 
 .. list-table::
    :header-rows: 1
@@ -698,7 +705,8 @@ changes only the bytes whose strobe is set. Unmapped addresses return ``pslverr`
      - word i of the active live bank
 
 Counters are 32 bits, saturate, and count when an event's last output word leaves (CNT_TIMING counts cycles and the
-commit counters count commits). CLEAR_COUNTERS clears them all.
+commit counters count commits). CLEAR_COUNTERS clears them all. An increment in the same cycle as CLEAR_COUNTERS is
+kept, so the counter restarts from that increment.
 
 These accesses complete with ``pslverr`` high and change nothing:
 
@@ -734,6 +742,8 @@ Requests that meet
      - the commit is aborted, see below
    * - ``rst_apb`` during drain, copy or orbit wait
      - the commit is aborted, see below
+   * - ``rst_apb`` in the cycle of the apply or reject decision
+     - the abort wins, so the bank does not flip and nothing is counted
 
 Resets
 ------
@@ -752,7 +762,9 @@ Resets
      - Returns the shadow bank to its defaults, EXPECTED_CRC and IRQ_MASK to 0, and aborts a pending commit. The live
        banks, the epoch, the counters and the datapath are untouched. No APB transfer completes while it is high.
 
-An aborted commit leaves its partly written inactive bank unused. It is overwritten by the next copy.
+An aborted commit leaves its partly written inactive bank unused. It is overwritten by the next copy. An aborted
+commit changes neither LAST_CRC, COMMITS_REJECTED nor IRQ_STATUS. A core reset clears LAST_CRC and STATUS bit 6, and
+an APB reset leaves both alone.
 
 The first cycle after either reset accepts an APB transfer and a link word. A link word in that cycle is ignored
 after a core reset, because the block is not locked.
