@@ -10,7 +10,7 @@ PYTHON ?= python3
 # Shipped builds: name:regions:tracks
 BUILDS := default:6:24 r4:4:24 r5:5:24 r7:7:24 r8:8:24 r9:9:24 t16:6:16 t32:6:32
 
-.PHONY: all lint test elab tables unit top weight regs model-check mutants synth clean
+.PHONY: all lint test elab tables unit top weight regs model-check coverage formal mutants synth clean
 
 all: lint test elab
 
@@ -33,14 +33,20 @@ model-check:
 unit:
 	scripts/run_units.sh $(BUILD)/unit
 
+coverage:
+	scripts/run_coverage.sh $(BUILD)/coverage
+
+formal:
+	scripts/run_formal.sh $(BUILD)/formal
+
 top:
 	scripts/run_tops.sh $(BUILD)
 
 weight:
 	$(PYTHON) dv/model/weight_accuracy.py
 
-test: regs model-check unit top weight
-	scripts/summary.sh $(BUILD)
+test:
+	scripts/run_tests.sh $(BUILD)
 
 mutants:
 	scripts/run_mutants.sh $(BUILD)/mutants

@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
 # Yosys elaboration: no latch, combinational loop, undriven or multiply driven net
-# The check runs per module, because on the flattened design it takes about ten minutes. A loop that crosses
-# module boundaries is still caught by Verilator's UNOPTFLAT warning in the lint target.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 out=${1:-build/elab}
@@ -12,6 +10,7 @@ if ! yosys -l "$log" -q -p "
   read_slang --top dpf_top ${files};
   hierarchy -check -top dpf_top;
   proc;
+  flatten;
   opt_clean;
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr;
   check -assert -noinit -nolatches;

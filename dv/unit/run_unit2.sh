@@ -76,8 +76,9 @@ run() {
 result=0
 case $unit in
   sorter)
-    # sizes: default, two lanes, smallest
-    for size in "6 24" "9 32" "4 16" "7 20"; do
+    # sizes: default, two lanes, smallest (SORTER_SIZES narrows the list, e.g. "6 24,9 32")
+    IFS=, read -ra sizes <<<"${SORTER_SIZES:-6 24,9 32,4 16,7 20}"
+    for size in "${sizes[@]}"; do
       set -- $size
       name=r$1_t$2
       python3 dv/unit/sorter/gen_sorter.py --regions "$1" --tracks "$2" --seed "$seed" \

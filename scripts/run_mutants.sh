@@ -1,0 +1,161 @@
+#!/usr/bin/env bash
+# Mutant table runner: run_mutants.sh [OUT_DIR] [ID...] (exit code is the verdict)
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+export TMPDIR=${TMPDIR:-/tmp}
+
+out=${1:-build/mutants}
+shift $(($# > 0 ? 1 : 0))
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+table=$root/mutants/table.csv
+parallel=${MUTANT_JOBS:-4}
+build_jobs=${BUILD_JOBS:-2}
+limit=${MUTANT_TIMEOUT:-1800}
+baseline=${MUTANT_BASELINE:-1}
+
+rows=$(python3 scripts/apply_mutant.py list "$table" "$@") || exit 1
+if [ -z "$rows" ]; then
+  echo "ERROR: no rows in $table" >&2
+  exit 1
+fi
+
+# A full run starts clean so that no old outcome is folded in
+if [ $# -eq 0 ]; then
+  find "$out" -mindepth 2 -maxdepth 2 -name outcome -delete
+fi
+
+# The unit runners build with -j 0, which would give every parallel build all cores.
+# This wrapper rewrites that to BUILD_JOBS and leaves every other option alone.
+real_verilator=$(command -v verilator) || {
+  echo "ERROR: verilator is not on the path" >&2
+  exit 1
+}
+mkdir -p "$out/bin"
+cat >"$out/bin/verilator" <<EOF
+#!/usr/bin/env bash
+args=()
+previous=
+for arg in "\$@"; do
+  if [ "\$previous" = "-j" ] && [ "\$arg" = "0" ]; then
+    arg=$build_jobs
+  fi
+  args+=("\$arg")
+  previous=\$arg
+done
+exec "$real_verilator" "\${args[@]}"
+EOF
+chmod +x "$out/bin/verilator"
+
+# Test command of a table entry, run from the root of a copy
+test_command() {
+  case $1 in
+    top:*) echo "dv/run_top.sh ${1#top:} 6 24" ;;
+    unit:linker | unit:puppi) echo "dv/unit/run_unit.sh ${1#unit:} 24 6" ;;
+    unit:sorter | unit:commit) echo "dv/unit/run_unit2.sh ${1#unit:}" ;;
+    *) return 1 ;;
+  esac
+}
+
+# One job: KEY TEST COPY, where KEY is a mutant ID or base:TEST
+run_one() {
+  local key=$1 test=$2 copy=$3
+  local dir=$out/${key//:/-}
+  local log=$dir/test.log
+  local start status result command
+  start=$(date +%s)
+  mkdir -p "$dir"
+  rm -f "$dir/outcome"
+
+  finish() {
+    echo -e "$key\t$1\t$(($(date +%s) - start))" >"$dir/outcome"
+    echo "$key $test: $1 ($(($(date +%s) - start)) s)"
+  }
+
+  if [[ $key != base:* ]]; then
+    rm -rf "$copy"
+    mkdir -p "$copy"
+    cp -a "$out/base/rtl" "$out/base/dv" "$copy/"
+    python3 scripts/apply_mutant.py apply "$table" "$key" "$copy" >"$dir/apply.log" 2>&1
+    status=$?
+    if [ $status -eq 3 ]; then
+      finish "line gone"
+      return
+    elif [ $status -ne 0 ]; then
+      finish "error"
+      return
+    fi
+  fi
+
+  command=$(test_command "$test") || {
+    echo "ERROR: unknown test $test" >"$log"
+    finish "error"
+    return
+  }
+  if [ ! -x "$copy/${command%% *}" ]; then
+    echo "ERROR: ${command%% *} is missing" >"$log"
+    finish "error"
+    return
+  fi
+
+  # shellcheck disable=SC2086
+  (cd "$copy" && PATH=$out/bin:$PATH BUILD_DIR=$copy/build BUILD_JOBS=$build_jobs \
+    timeout -k 60 "$limit" $command) >"$log" 2>&1
+  status=$?
+
+  # A failing run after a good build is a kill, a build error or a time-out never is
+  if grep -Eq ': exit [1-9][0-9]*$' "$log"; then
+    result=failed
+  elif [ $status -eq 124 ] || [ $status -eq 137 ]; then
+    result=timeout
+  elif grep -Eq '^ERROR: build (of [^ ]+ )?failed' "$log"; then
+    result="no build"
+  elif [ $status -eq 0 ] && grep -Eq ': exit 0$' "$log"; then
+    result=passed
+  else
+    result=error
+  fi
+  if [[ $key != base:* ]]; then
+    case $result in
+      failed) result=killed ;;
+      passed) result=survived ;;
+    esac
+  fi
+  finish "$result"
+}
+export -f run_one test_command
+export out table limit build_jobs
+
+# Snapshot of the design, so that an edit during the run reaches neither the baseline nor a mutant
+rm -rf "$out/base"
+mkdir -p "$out/base"
+cp -a rtl dv "$out/base/"
+
+# Job list: baseline of every test named by the rows, then the mutants.
+# The baseline top tests share one build, so all but the first go last.
+jobs=()
+late=()
+if [ "$baseline" = "1" ]; then
+  first_top=1
+  for test in $(cut -f2 <<<"$rows" | sort -u); do
+    if [[ $test == top:* ]] && [ $first_top -eq 0 ]; then
+      late+=("base:$test $test $out/base")
+    else
+      jobs+=("base:$test $test $out/base")
+      [[ $test == top:* ]] && first_top=0
+    fi
+  done
+fi
+while IFS=$'\t' read -r id test; do
+  jobs+=("$id $test $out/$id")
+done <<<"$rows"
+jobs+=("${late[@]}")
+
+echo "running $(wc -l <<<"$rows") mutants, $parallel at a time, time-out $limit s"
+printf '%s\n' "${jobs[@]}" | xargs -P "$parallel" -L 1 bash -c 'run_one "$@"' _
+
+report_args=()
+[ "$baseline" = "1" ] || report_args+=(--no-baseline)
+python3 scripts/apply_mutant.py report "$table" "$out" "${report_args[@]}"
