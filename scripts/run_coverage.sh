@@ -29,18 +29,37 @@ done
 rm -rf "$out/tests" "$out/dat" "$summary"
 mkdir -p "$sim_dir" "$out/tests" "$out/dat"
 
-# Build
-echo "coverage: building r${regions}_t${tracks}"
-verilator --binary --timing --assert -O2 -j "${BUILD_JOBS:-0}" \
-  --coverage-line --coverage-user \
-  --x-assign unique --x-initial unique --timescale 1ns/1ps \
-  --top-module dpf_tb_top \
-  -GN_REGIONS="$regions" -GN_TRK="$tracks" -GORBIT_BX="$orbit_bx" \
-  -f rtl/dpf.f -f rtl/dpf_chk.f dv/coverage/dpf_cover.sv -f dv/tb/dpf_tb.f \
-  --Mdir "$sim_dir/obj" -o "$binary" >"$sim_dir/build.log" 2>&1 || {
-  tail -n 40 "$sim_dir/build.log" >&2
-  fail "build failed, see $sim_dir/build.log"
+# Build, skipped when the binary is newer than every source
+sources() {
+  for list in rtl/dpf.f rtl/dpf_chk.f dv/tb/dpf_tb.f; do
+    echo "$list"
+    grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*[-+#]' -e '^[[:space:]]*//' "$list"
+  done
+  echo dv/coverage/dpf_cover.sv
 }
+
+stale=0
+if [ ! -x "$binary" ]; then
+  stale=1
+else
+  for file in $(sources) "$0"; do
+    [ "$file" -nt "$binary" ] && stale=1
+  done
+fi
+if [ $stale -eq 1 ]; then
+  echo "coverage: building r${regions}_t${tracks}"
+  verilator --binary --timing --assert -O2 -j "${BUILD_JOBS:-0}" \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    --coverage-line --coverage-user \
+    --x-assign unique --x-initial unique --timescale 1ns/1ps \
+    --top-module dpf_tb_top \
+    -GN_REGIONS="$regions" -GN_TRK="$tracks" -GORBIT_BX="$orbit_bx" \
+    -f rtl/dpf.f -f rtl/dpf_chk.f dv/coverage/dpf_cover.sv -f dv/tb/dpf_tb.f \
+    --Mdir "$sim_dir/obj" -o "$binary" >"$sim_dir/build.log" 2>&1 || {
+    tail -n 40 "$sim_dir/build.log" >&2
+    fail "build failed, see $sim_dir/build.log"
+  }
+fi
 
 # Scenarios
 mapfile -t tests < <(python3 - <<'PY'
