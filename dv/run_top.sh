@@ -73,7 +73,10 @@ mkdir -p "$sim_dir"
     done
   fi
   if [ $stale -eq 1 ]; then
+    # The generated C++ is compiled without optimization: it builds several times faster and the tests
+    # are short, so the slower simulation costs less than the build would.
     verilator --binary --timing --assert -O2 -j "${BUILD_JOBS:-0}" \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       --x-assign unique --x-initial unique --timescale 1ns/1ps \
       --top-module dpf_tb_top \
       -GN_REGIONS="$regions" -GN_TRK="$tracks" -GORBIT_BX="$orbit_bx" \

@@ -32,6 +32,13 @@ module dpf_scoreboard
   int errors = 0;
   int passed = 0;
   int unchecked = 0;
+
+  // Measured figures
+  int deadline_latency_min = 1 << 30;
+  int deadline_latency_max = -1;
+  int input_latency_max = -1;
+  int spacing_min = 1 << 30;
+  int spacing_max = -1;
   int handled;
 
   bit have_previous = 1'b0;
@@ -169,6 +176,13 @@ module dpf_scoreboard
                        entry.slot_start, entry.last_cycle - entry.last_input_cycle, entry.last_input_cycle,
                        MAX_LATENCY));
 
+    if (frame_last_cycle - entry.slot_start - 79 < deadline_latency_min)
+      deadline_latency_min = frame_last_cycle - entry.slot_start - 79;
+    if (frame_last_cycle - entry.slot_start - 79 > deadline_latency_max)
+      deadline_latency_max = frame_last_cycle - entry.slot_start - 79;
+    if (entry.last_input_cycle >= 0 && frame_last_cycle - entry.last_input_cycle > input_latency_max)
+      input_latency_max = frame_last_cycle - entry.last_input_cycle;
+
     for (int i = 0; i < 64; i++) represented += int'(frame_words[i][54:53]);
     lost = int'(frame_words[64][61:52]);
     if (represented + lost != entry.n_input)
@@ -204,6 +218,10 @@ module dpf_scoreboard
 
     epoch = int'(frame_words[64][35:28]);
     bx = int'(frame_words[64][27:16]);
+    if (have_previous && last_reset_cycle < previous_last_cycle) begin
+      if (frame_last_cycle - previous_last_cycle < spacing_min) spacing_min = frame_last_cycle - previous_last_cycle;
+      if (frame_last_cycle - previous_last_cycle > spacing_max) spacing_max = frame_last_cycle - previous_last_cycle;
+    end
     check_epoch(epoch, bx);
 
     if (!slot_of_last_cycle.exists(frame_last_cycle)) begin
@@ -241,6 +259,9 @@ module dpf_scoreboard
       end
     end
     if (missing > 0) $display("scoreboard: %0d of %0d expected frames missing", missing, expected_events);
+    $display("scoreboard: latency from deadline %0d to %0d cycles, from last input word at most %0d cycles",
+             deadline_latency_min, deadline_latency_max, input_latency_max);
+    $display("scoreboard: frame spacing %0d to %0d cycles", spacing_min, spacing_max);
   endfunction
 
   // Frames arrive one edge after the monitor completes them

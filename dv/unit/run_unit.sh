@@ -69,7 +69,10 @@ sources() {
     done
   fi
   if [ $stale -eq 1 ]; then
-    verilator --binary --timing --assert -O2 -j 0 \
+    # The generated C++ is compiled without optimization: it builds several times faster and the tests
+    # are short, so the slower simulation costs less than the build would.
+    verilator --binary --timing --assert -O2 -j "${BUILD_JOBS:-0}" \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       --x-assign unique --x-initial unique --timescale 1ns/1ps \
       --top-module "tb_$unit" \
       -GN_REGIONS="$regions" -GN_TRK="$tracks" \

@@ -48,7 +48,10 @@ build() {
   fi
   if [ $stale -eq 1 ]; then
     echo "building $name"
-    verilator --binary --timing --assert -O2 -j 0 -Wno-fatal \
+    # The generated C++ is compiled without optimization: it builds several times faster and the tests
+    # are short, so the slower simulation costs less than the build would.
+    verilator --binary --timing --assert -O2 -j "${BUILD_JOBS:-0}" \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       --x-assign unique --x-initial unique \
       --top-module "$top" "$@" \
       -f rtl/dpf.f -f rtl/dpf_chk.f "$bench" \
