@@ -97,7 +97,7 @@ def report(args):
     for row in rows:
         result, seconds = outcomes.get(row["id"], ("not run", ""))
         if args.baseline and result in ("killed", "survived") and baseline.get(row["test"]) != "passed":
-            result = "base fails"
+            result = "no baseline" if row["test"] not in baseline else "base fails"
         row["result"] = result
         row["seconds"] = seconds
         counts[result] = counts.get(result, 0) + 1

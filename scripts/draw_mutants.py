@@ -132,7 +132,7 @@ def main():
                     picked.append((per_unit[unit].pop(0), kind))
                     share -= 1
 
-    next_id = len(existing) + 1
+    next_id = max((int(r["id"][1:]) for r in existing), default=0) + 1
     for entry, kind in picked:
         path, number = entry.rsplit(":", 1)
         with open(path, encoding="utf-8") as handle:

@@ -27,8 +27,9 @@ if [ $# -eq 0 ]; then
   find "$out" -mindepth 2 -maxdepth 2 -name outcome -delete
 fi
 
-# The unit runners build with -j 0, which would give every parallel build all cores.
-# This wrapper rewrites that to BUILD_JOBS and leaves every other option alone.
+# The unit runners build with -j 0, which would give every parallel build all cores,
+# so this wrapper rewrites that to BUILD_JOBS. It also compiles the model at -O0 because
+# the C++ compile dominates a mutant and the runs are short.
 real_verilator=$(command -v verilator) || {
   echo "ERROR: verilator is not on the path" >&2
   exit 1
@@ -45,7 +46,7 @@ for arg in "\$@"; do
   args+=("\$arg")
   previous=\$arg
 done
-exec "$real_verilator" "\${args[@]}"
+exec "$real_verilator" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 "\${args[@]}"
 EOF
 chmod +x "$out/bin/verilator"
 
