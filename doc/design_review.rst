@@ -82,7 +82,7 @@ Test names are top-level scenarios of ``dv/model/gen.py`` run by ``make test``.
      - high
      - An EM link forms an electron only when the cluster's excess over the track pT is within the EM resolution
        threshold. Otherwise the cluster yields a photon with the excess and the track stays a separate charged hadron.
-     - ``ties``, ``pileup``
+     - ``em_pileup``, linker unit testbench
    * - C3
      - A short frame whose valid drops before its count keeps the frame open up to the deadline, which swallows the
        next event's header and its first words.

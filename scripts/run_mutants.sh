@@ -27,29 +27,6 @@ if [ $# -eq 0 ]; then
   find "$out" -mindepth 2 -maxdepth 2 -name outcome -delete
 fi
 
-# The unit runners build with -j 0, which would give every parallel build all cores,
-# so this wrapper rewrites that to BUILD_JOBS. It also compiles the model at -O0 because
-# the C++ compile dominates a mutant and the runs are short.
-real_verilator=$(command -v verilator) || {
-  echo "ERROR: verilator is not on the path" >&2
-  exit 1
-}
-mkdir -p "$out/bin"
-cat >"$out/bin/verilator" <<EOF
-#!/usr/bin/env bash
-args=()
-previous=
-for arg in "\$@"; do
-  if [ "\$previous" = "-j" ] && [ "\$arg" = "0" ]; then
-    arg=$build_jobs
-  fi
-  args+=("\$arg")
-  previous=\$arg
-done
-exec "$real_verilator" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 "\${args[@]}"
-EOF
-chmod +x "$out/bin/verilator"
-
 # Test command of a table entry, run from the root of a copy
 test_command() {
   case $1 in
@@ -102,7 +79,7 @@ run_one() {
   fi
 
   # shellcheck disable=SC2086
-  (cd "$copy" && PATH=$out/bin:$PATH BUILD_DIR=$copy/build BUILD_JOBS=$build_jobs \
+  (cd "$copy" && BUILD_DIR=$copy/build BUILD_JOBS=$build_jobs SORTER_SIZES="6 24" \
     timeout -k 60 "$limit" $command) >"$log" 2>&1
   status=$?
 

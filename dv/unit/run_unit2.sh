@@ -52,7 +52,7 @@ build() {
     # are short, so the slower simulation costs less than the build would.
     verilator --binary --timing --assert -O2 -j "${BUILD_JOBS:-0}" \
       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-      --x-assign unique --x-initial unique \
+      --x-assign unique --x-initial unique --timescale 1ns/1ps \
       --top-module "$top" "$@" \
       -f rtl/dpf.f -f rtl/dpf_chk.f "$bench" \
       --Mdir "$dir/obj" -o "$binary" >"$dir/build.log" 2>&1 || {

@@ -275,7 +275,7 @@ module tb_commit
       end
       for (int b = 0; b < 2; b++) begin
         if (cfg.bank[b] !== previous_bank[b]) begin
-          if (b == previous_active) fail($sformatf("active bank %0d written", b));
+          if (b == int'(previous_active)) fail($sformatf("active bank %0d written", b));
           else if (!commit_open) fail($sformatf("bank %0d written with no commit open", b));
           else if (last_busy[b] >= cycle - 1)
             fail($sformatf("bank %0d written while %0d of its events are in flight", b, inflight[b]));

@@ -64,10 +64,39 @@ Yosys slang front end have no Debian package, so `.ci/run` stops with an error w
 
 ## Measured results
 
+Figures were measured on the default build (six regions, 24 tracks, ORBIT_BX of 72 in the testbench) unless the row
+says otherwise.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| event rate | one event per 66 cycles at full occupancy | see below | `make test` (`full_occupancy`) |
+| event rate at full occupancy | one event per 66 cycles | 57 events of 64 objects on all five links, frames exactly 66 cycles apart | `make test` (`full_occupancy`) |
+| latency from the deadline to the last output word | identical for every event | 245 cycles on every event of every scenario (234 at nine regions, 223 at four) | `make test` |
+| latency from the last input word to the last output word | at most 360 cycles | at most 323 cycles over all top-level tests | `make test` |
+| events mixing two configurations | zero across 200 random commits | zero: all 3,352 frames matched the model of the epoch in their trailer, 164 commits applied and 36 rejected | `make test` (`commits`) |
+| neutral weights within 1/64 of the NumPy float model | 99% | 99.86% of 14,276 neutrals (99.70% of the 6,635 with charged neighbours in the cone), worst error 0.0275 | `make weight` |
+| object balance | exact on every event | exact on every frame of every scenario | `make test` |
+| top-level tests | all pass | 39 of 39 over 8 builds (4 to 9 regions, 16 to 32 tracks) | `make test` |
+| lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
+| line and branch coverage | 90% | 99.0% (lines 99.8%, branches 98.3%), 15 of 15 cover points hit | `make coverage` |
+
+The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with three exclusions listed with
+their reasons in `dv/coverage/exclusions.txt`.
 
 ## Known issues
 
-The list is kept in `dv/known_issues.txt` for tests and here for everything else.
+Failing tests and proofs that stay in the suite are listed in `dv/known_issues.txt`, and the runners report them
+without failing. The rest of the list is here.
+
+- A track at the edge of one region cannot link to its cluster just inside the next region, because clusters are
+  routed to their home region only and a halo track never links. The energy is then output twice, once as the
+  charged hadron and once as a neutral hadron, although the object balance holds.
+- The bounded proof of the sector merge (`formal/dpf_sort_merge.sby`) does not finish within its 300 s limit, so
+  the merge order is checked only by the bound checker in simulation.
+- Two mutants (M02, M22) change only a reset value that is never observed. They are waived in
+  `mutants/waivers.csv` with a written argument, but the equivalence was not proved with eqy.
+- The full-size design has not been synthesized and timed yet, so the 440 MHz figure, the cell count and the flop
+  count are not measured. `make synth` is set up for it.
+- The CI run takes longer than the ten-minute aim for lint, test and elab, mostly because the Yosys elaboration of
+  the flattened design takes about ten minutes and the testbench builds take one to two minutes each.
+- The proof of the commit engine covers safety only. The bound on how long a pending commit takes, and the direct
+  check that the copy never writes the active bank, did not close and are checked in simulation only.
