@@ -10,7 +10,7 @@ rm -f "$results"/*.status
 # name regions tracks
 matrix=(
   "full_occupancy 6 24" "pileup 6 24" "empty 6 24" "halo_wrap 6 24" "ties 6 24" "link_errors 6 24"
-  "id_learning 6 24" "timing_errors 6 24" "commits 6 24" "commit_races 6 24" "resets 6 24"
+  "id_learning 6 24" "timing_errors 6 24" "commits 6 24" "commit_races 6 24" "resets 6 24" "em_pileup 6 24"
   "full_occupancy 4 24" "pileup 4 24" "halo_wrap 4 24" "link_errors 4 24"
   "full_occupancy 5 24" "pileup 5 24" "halo_wrap 5 24"
   "full_occupancy 7 24" "pileup 7 24" "halo_wrap 7 24"

@@ -224,6 +224,23 @@ def pileup(sc):
         content = sc.physics_event(r.randint(8, 30), r.randint(15, 60), r.randint(10, 40), r.randint(5, 30),
                                    r.randint(0, 4))
         sc.send_event(k, content, 0x0100 + k)
+
+    # more than 32 candidates left in one region after the pile-up cut
+    n = sc.build.n_regions
+    for k, region in ((64, 0), (65, n - 1)):
+        phi = 1024 * region // n + 1024 // n // 2
+        # Vertex tracks sit in the low half of one z0 bin, so they stay inside dz_cut of the window centre.
+        zv = 16 * r.randint(20, 40) - 512
+        tracks = [sc.obj(r.randint(50, 300), r.randint(60, 70), phi + r.randint(-20, 20), zv + r.randint(0, 8),
+                         r.randint(1, 15)) for _ in range(20)]
+        tracks += [sc.obj(r.randint(60, 200), r.randint(60, 70), phi + r.randint(-20, 20), zv + 300, 5)
+                   for _ in range(4)]
+
+        # clusters just outside cone_had and cone_em of every track
+        had = [sc.obj(r.randint(50, 300), r.randint(111, 115), phi + r.randint(-20, 20)) for _ in range(16)]
+        em = [sc.obj(r.randint(50, 300), r.randint(35, 40), phi + r.randint(-20, 20)) for _ in range(12)]
+        sc.send_event(k, [tracks[0::2], tracks[1::2], had, em, []], 0x0100 + k)
+
     sc.read_counters(sc.slot_start(50) + 30)
     sc.finish()
 
@@ -270,6 +287,14 @@ def halo_wrap(sc):
             content[partner].append(sc.obj(pt + r.randint(-40, 60), eta + r.randint(-6, 6), phi + d_phi))
         content = [c[:64] for c in content]
         sc.send_event(k, content, 0x0FF0 + k)
+
+    # clusters and a track at the most negative eta, next to a track at the lower core edge
+    for k in range(40, 44):
+        phi = 1024 * (k % n) // n + 30
+        trk = [sc.obj(120, -512, phi, 0, 5), sc.obj(80, -256, phi + 2, 0, 5)]
+        had = [sc.obj(200, -512, phi + 1), sc.obj(150, -250, phi)]
+        em = [sc.obj(90, -512, phi - 1)]
+        sc.send_event(k, [trk, [], had, em, []], 0x0FF0 + k)
     sc.finish()
 
 
@@ -318,6 +343,44 @@ def ties(sc):
                 em.append(sc.obj(pt, eta - 60, phi))
                 mu.append(sc.obj(pt, eta + 120, phi))
         sc.send_event(k, [trk0, trk1, had, em, mu], 0x3000 + k)
+    sc.finish()
+
+
+def em_pileup(sc):
+    sc.start()
+    r = sc.rng
+    n = sc.build.n_regions
+    vertex_z0 = 96
+    etas = (-200, -60, 0, 90, 140, 230)
+    for k in range(36):
+        region = k % n
+        eta = etas[k // 3 % len(etas)]
+        phi = 1024 * region // n + 1024 // n // 2
+        variant = k % 3
+        tracks = []
+
+        # hard vertex tracks around the cluster, outside cone_em and inside cone_pu
+        for d_eta, d_phi in ((30, 0), (0, 30), (-30, 0), (0, -30), (22, 22)):
+            tracks.append(sc.obj(r.randint(120, 300), eta + d_eta, phi + d_phi, vertex_z0 + r.randint(0, 4), 5))
+        for _ in range(3):
+            tracks.append(sc.obj(r.randint(100, 300), r.randint(-200, 200), r.randrange(1024),
+                                 vertex_z0 + r.randint(0, 4), 5))
+
+        # scattered pile-up
+        for _ in range(6):
+            tracks.append(sc.obj(r.randint(10, 40), r.randint(-200, 200), r.randrange(1024),
+                                 r.choice([r.randint(-480, 0), r.randint(200, 480)]), 5))
+
+        # 2 GeV track in the EM cone, far from the vertex unless it is the vertex-compatible variant
+        soft_z0 = vertex_z0 if variant == 2 else -300
+        tracks.append(sc.obj(8, eta + 4, phi + 5, soft_z0, 5))
+        if variant == 1:
+            tracks.append(sc.obj(380, eta + 1, phi + 2, vertex_z0, 5))
+
+        r.shuffle(tracks)
+        em = [sc.obj(400, eta, phi)]
+        sc.send_event(k, [tracks[0::2], tracks[1::2], [], em, []], 0x6000 + k)
+    sc.read_counters(sc.slot_start(30) + 30)
     sc.finish()
 
 
@@ -386,6 +449,37 @@ def link_errors(sc):
             # header in the last cycle of the previous slot, outside any window
             sc.send(k - 1, bad, objs[:3], event_id, offset=65)
     sc.read_counters(sc.slot_start(slots - 3) + 30)
+
+    # frames that run up to the deadline on link 2
+    bad = 2
+    for k in range(slots, slots + 5):
+        event_id = source_id + k
+        for link in range(5):
+            if link != bad:
+                sc.send(k, link, [sc.random_obj() for _ in range(r.randint(3, 12))], event_id)
+        step = k - slots
+        if step == 0:
+            # 64 objects end exactly at the deadline, the word after it is a stray of the next slot
+            end = sc.send(k, bad, [sc.random_obj() for _ in range(64)], event_id, offset=15, eoe=False)
+            sc.put(end, bad, 1, sc.random_obj())
+        elif step == 2:
+            # a late header opens a rejected frame that the deadline cuts short
+            sc.send(k, bad, [sc.random_obj() for _ in range(5)], event_id)
+            sc.send(k, bad, [sc.random_obj() for _ in range(40)], event_id, offset=40, count=64, eoe=False)
+        elif step in (1, 3):
+            sc.send(k, bad, [sc.random_obj() for _ in range(6)], event_id, offset=15)
+        else:
+            sc.send(k, bad, [sc.random_obj() for _ in range(6)], event_id)
+
+    # link error interrupt
+    cycle = sc.slot_start(slots + 6)
+    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x4).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x4, strb=0x1).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
+    cycle = sc.read(cycle, 0x07C).cycle + 2
+    sc.read_counters(cycle + 20)
     sc.finish()
 
 
@@ -394,23 +488,36 @@ def id_learning(sc):
     r = sc.rng
     source = 0xFFFC
 
-    def event(k, links, event_id, bad=None):
+    def event(k, links, event_id, bad=None, early=()):
         for link in links:
             objs = [sc.random_obj() for _ in range(r.randint(1, 8))]
             if link == bad:
                 sc.send(k, link, objs, event_id, bx=sc.slot_bx(k) ^ 1)
+            elif link in early:
+                sc.send(k, link, objs, event_id)
             else:
                 sc.send(k, link, objs, event_id, r.randint(0, 15))
+
+    def late_header(k, offset, event_id):
+        sc.put(sc.slot_start(k) + offset, 0, 1, m.header_word(0, 0, sc.slot_bx(k), event_id))
 
     k = 0
     # links come up one by one, the first header carries a wrong BX
     event(k, [0], source + k, bad=0)
     for up in range(2, 6):
         k += 1
-        event(k, range(up), (source + k) & 0xFFFF)
+        event(k, range(up), (source + k) & 0xFFFF, early=(0,) if k == 3 else ())
+
+    # Slot 3 takes the vote that learns the ID. A header with another ID on link 0 in the vote cycle itself is
+    # outside the window, so it is rejected and must not replace the ID that link 0 votes with.
+    late_header(3, m.LINK_WINDOW, (source + 3 + 0x40) & 0xFFFF)
+
     for _ in range(6):
         k += 1
-        event(k, range(5), (source + k) & 0xFFFF)
+        event(k, range(5), (source + k) & 0xFFFF, early=(0,) if k == 5 else ())
+
+    # second header in the window once learned
+    late_header(5, 12, (source + 5 + 0x40) & 0xFFFF)
     # one link with a wrong ID
     k += 1
     for link in range(5):
@@ -586,14 +693,36 @@ def commit_races(sc):
         cycle = sc.write(cycle, addr, 0xFFFFFFFF).cycle + 2
     for addr in (0x01C, 0x07C, 0x100, m.REG_CTRL, m.REG_IRQ_MASK):
         cycle = sc.read(cycle, addr).cycle + 2
-    cycle = sc.write(cycle, m.SHADOW_BASE + 4 * 18, 0x12345678, strb=0x5).cycle + 2
+    cycle = sc.shadow_write(cycle, 18, 0x12345678, strb=0x5).cycle + 2
     cycle = sc.read(cycle, m.SHADOW_BASE + 4 * 18).cycle + 2
     cycle = sc.write(cycle, m.REG_IRQ_MASK, 0xFFFFFFFF, strb=0x1).cycle + 2
     cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + 2
     cycle = sc.write(cycle, m.REG_CTRL, 2).cycle + 2
     cycle = sc.read_counters(cycle + 100)
 
+    # interrupt status clears, with and without strobe 0
+    cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0xF, strb=0xE).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x3, strb=0x1).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
+    cycle = sc.read(cycle, 0x07C).cycle + 2
+
+    # region 0 reaching down to eta -512
+    n = sc.build.n_regions
+    c = sc.commit(cycle + 100, [(16, (-512 & 0x3FF) | (255 << 16)), (17, (1024 // n - 1) << 16)])
+    cycle = sc.commit_done(c)
+    sc.read(cycle, m.LIVE_BASE + 4 * 16)
+
     steady_traffic(sc, 0, sc.slot_of(cycle) + 4, sizes=(20, 64))
+    for k in range(sc.slot_of(cycle) + 4, sc.slot_of(cycle) + 8):
+        phi = r.randint(20, 1024 // n - 20)
+        trk = [sc.obj(r.randint(20, 300), -512 + r.randint(0, 6), phi + r.randint(-4, 4), 0, 5) for _ in range(3)]
+        trk += [sc.random_obj() for _ in range(10)]
+        had = [sc.obj(r.randint(100, 600), -512, phi), sc.obj(r.randint(20, 300), -512, phi + 60)]
+        em = [sc.obj(r.randint(20, 300), -512, phi - 3)]
+        sc.send_event(k, [trk[0::2], trk[1::2], had, em, []], 0x5000 + k)
     sc.finish()
 
 
@@ -689,6 +818,8 @@ SCENARIOS = {
     "empty": (empty, 13, "count-0 headers, slots without headers, mixed silent and empty links"),
     "halo_wrap": (halo_wrap, 14, "tracks and clusters straddling region boundaries, the eta edges and the phi wrap"),
     "ties": (ties, 15, "equal dR2 for EM clusters, muons and hadronic clusters, equal pT in truncation and sorting"),
+    "em_pileup": (em_pileup, 23, "100 GeV photons and electrons with a 2 GeV track in the EM cone, from pile-up "
+                                 "or from the vertex"),
     "link_errors": (link_errors, 16, "short, long, stray, wrong BX and ID, missing frames, window edges, "
                                      "each mid-run with the next event intact"),
     "id_learning": (id_learning, 17, "bad first header, links coming up one by one, ID wrap, glitches and relearn"),
