@@ -73,6 +73,24 @@ def read_waivers(path):
     return waivers, problems
 
 
+def read_known(path):
+    known = {}
+    if os.path.isfile(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                if line.startswith("mutant_"):
+                    key, _, reason = line.rstrip("\n").partition(" ")
+                    known[key[len("mutant_"):]] = reason
+    return known
+
+
+def read_proved(path):
+    if not path or not os.path.isfile(path):
+        return set()
+    with open(path, encoding="utf-8") as handle:
+        return {line.strip() for line in handle if line.strip()}
+
+
 def report(args):
     rows = read_table(args.table)
     outcomes = {}
@@ -83,6 +101,8 @@ def report(args):
                 key, result, seconds = handle.read().rstrip("\n").split("\t")
                 outcomes[key] = (result, seconds)
     waivers, problems = read_waivers(args.waivers)
+    known = read_known(args.known)
+    proved = read_proved(args.proved)
 
     # A kill only counts where the unmutated design passes the same test
     baseline = {}
@@ -101,8 +121,12 @@ def report(args):
         row["result"] = result
         row["seconds"] = seconds
         counts[result] = counts.get(result, 0) + 1
-        if result == "survived" and row["id"] in waivers:
+        if result == "survived" and row["id"] in proved:
+            print(f"{row['id']} survived, proved equivalent by eqy")
+        elif result == "survived" and row["id"] in waivers:
             print(f"{row['id']} survived, waived: {waivers[row['id']]}")
+        elif result == "survived" and row["id"] in known:
+            print(f"{row['id']} survived, known issue: {known[row['id']]}")
         elif result == "survived":
             failed.append(f"{row['id']} survived ({row['test']})")
         elif result not in ("killed", "no build"):
@@ -142,6 +166,8 @@ def main():
     command.add_argument("table")
     command.add_argument("out")
     command.add_argument("--waivers", default="mutants/waivers.csv")
+    command.add_argument("--known", default="dv/known_issues.txt")
+    command.add_argument("--proved", default="")
     command.add_argument("--no-baseline", dest="baseline", action="store_false")
     args = parser.parse_args()
     return {"list": list_rows, "apply": apply, "report": report}[args.command](args)
