@@ -77,7 +77,10 @@ says otherwise.
 | object balance | exact on every event | exact on every frame of every scenario | `make test` |
 | top-level tests | all pass | 39 of 39 over 8 builds (4 to 9 regions, 16 to 32 tracks) | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
-| line and branch coverage | 90% | 99.0% (lines 99.8%, branches 98.3%), 15 of 15 cover points hit | `make coverage` |
+| line and branch coverage | 90% | 99.6% (lines 100%, branches 99.2%), 15 of 15 cover points hit | `make coverage` |
+
+| formal proofs | every job proved | deskew FIFO, region sorter and commit engine proved with abc pdr, sector merge undecided (known issue) | `make formal` |
+| planted test bugs | every mutant killed or proved equivalent | 27 killed, 3 survived (two waived, one listed), of 30 | `make mutants` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with three exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
