@@ -98,7 +98,10 @@ without failing. The rest of the list is here.
 - Two mutants (M02, M22) change only a reset value that is never observed. They are waived in
   `mutants/waivers.csv` with a written argument, but the equivalence was not proved with eqy.
 - The full-size design has not been synthesized and timed yet, so the 440 MHz figure, the cell count and the flop
-  count are not measured. `make synth` is set up for it.
+  count are not measured. The one `make synth` run stopped at the flow's memory limit: Yosys infers memories from
+  the pointer-indexed holding buffers of the lanes (131 of them, the largest 24,008 bits), and the flow refuses any
+  memory over 4,096 bits that is not a macro. These buffers are meant to be flops, so they must be rewritten as
+  shift registers or explicit register arrays before synthesis can go on.
 - The CI run takes longer than the ten-minute aim for lint, test and elab, mostly because the Yosys elaboration of
   the flattened design takes about ten minutes and the testbench builds take one to two minutes each.
 - The proof of the commit engine covers safety only. The bound on how long a pending commit takes, and the direct
