@@ -80,7 +80,7 @@ says otherwise.
 | line and branch coverage | 90% | 99.6% (lines 100%, branches 99.2%), 15 of 15 cover points hit | `make coverage` |
 
 | formal proofs | every job proved | deskew FIFO, region sorter and commit engine proved with abc pdr, sector merge undecided (known issue) | `make formal` |
-| planted test bugs | every mutant killed or proved equivalent | 27 killed, 3 survived (two waived, one listed), of 30 | `make mutants` |
+| planted test bugs | every mutant killed or proved equivalent | 27 killed, 3 survived (two waived, one listed, none proved), of 30 | `make mutants` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with three exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
@@ -95,8 +95,11 @@ without failing. The rest of the list is here.
   charged hadron and once as a neutral hadron, although the object balance holds.
 - The bounded proof of the sector merge (`formal/dpf_sort_merge.sby`) does not finish within its 300 s limit, so
   the merge order is checked only by the bound checker in simulation.
-- Two mutants (M02, M22) change only a reset value that is never observed. They are waived in
-  `mutants/waivers.csv` with a written argument, but the equivalence was not proved with eqy.
+- Three mutants (M02, M22, M32) change only a reset value that we argue is never observed at the block's ports.
+  M02 and M22 are waived in `mutants/waivers.csv` with their arguments, and M32 is listed in
+  `dv/known_issues.txt`. None of the three is proved equivalent with eqy: an eqy run on M32 with abc pdr did not
+  finish, and at the receiver's own ports M22 is visible for one cycle, so its proof needs the event builder
+  around it.
 - The full-size design has not been synthesized and timed yet, so the 440 MHz figure, the cell count and the flop
   count are not measured. The one `make synth` run stopped at the flow's memory limit: Yosys infers memories from
   the pointer-indexed holding buffers of the lanes (131 of them, the largest 24,008 bits), and the flow refuses any
