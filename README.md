@@ -75,7 +75,7 @@ says otherwise.
 | events mixing two configurations | zero across 200 random commits | zero: all 3,352 frames matched the model of the epoch in their trailer, 164 commits applied and 36 rejected | `make test` (`commits`) |
 | neutral weights within 1/64 of the NumPy float model | 99% | 99.86% of 14,276 neutrals (99.70% of the 6,635 with charged neighbours in the cone), worst error 0.0275 | `make weight` |
 | object balance | exact on every event | exact on every frame of every scenario | `make test` |
-| top-level tests | all pass | 39 of 39 over 8 builds (4 to 9 regions, 16 to 32 tracks) | `make test` |
+| top-level tests | all pass | 40 of 40 over 8 builds (4 to 9 regions, 16 to 32 tracks) | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
 | line and branch coverage | 90% | 99.6% (lines 100%, branches 99.2%), 15 of 15 cover points hit | `make coverage` |
 
@@ -105,7 +105,8 @@ without failing. The rest of the list is here.
   the pointer-indexed holding buffers of the lanes (131 of them, the largest 24,008 bits), and the flow refuses any
   memory over 4,096 bits that is not a macro. These buffers are meant to be flops, so they must be rewritten as
   shift registers or explicit register arrays before synthesis can go on.
-- The CI run takes longer than the ten-minute aim for lint, test and elab, mostly because the Yosys elaboration of
-  the flattened design takes about ten minutes and the testbench builds take one to two minutes each.
+- A full `.ci/run` on a clean clone takes about 34 minutes, over the ten-minute aim for lint, test and elab and the
+  half-hour aim with coverage, formal and mutants. Lint and test take about 12 minutes, the Yosys elaboration of
+  the flattened design about 15 minutes beside them, and every testbench build one to two minutes.
 - The proof of the commit engine covers safety only. The bound on how long a pending commit takes, and the direct
   check that the copy never writes the active bank, did not close and are checked in simulation only.
