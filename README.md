@@ -105,7 +105,7 @@ without failing. The rest of the list is here.
   the pointer-indexed holding buffers of the lanes (131 of them, the largest 24,008 bits), and the flow refuses any
   memory over 4,096 bits that is not a macro. These buffers are meant to be flops, so they must be rewritten as
   shift registers or explicit register arrays before synthesis can go on.
-- A full `.ci/run` on a clean clone takes about 34 minutes, over the ten-minute aim for lint, test and elab and the
+- A full `.ci/run` on a clean clone takes about 30 minutes, over the ten-minute aim for lint, test and elab and the
   half-hour aim with coverage, formal and mutants. Lint and test take about 12 minutes, the Yosys elaboration of
   the flattened design about 15 minutes beside them, and every testbench build one to two minutes.
 - The proof of the commit engine covers safety only. The bound on how long a pending commit takes, and the direct
