@@ -7,7 +7,7 @@ results=$out/results
 mkdir -p "$results"
 rm -f "$results"/*.status
 
-# tag command...
+# Tag, then the command of each job
 jobs=(
   "linker_r6_t24 dv/unit/run_unit.sh linker 24 6"
   "linker_r9_t32 dv/unit/run_unit.sh linker 32 9"
