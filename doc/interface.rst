@@ -329,14 +329,16 @@ eta_lo - halo_eta <= eta <= eta_hi + halo_eta and ((phi - phi_lo + halo_phi) mod
 ((phi_hi - phi_lo) mod 1024) + 2 x halo_phi, with the right-hand side not wrapped.
 
 An object's home is the lowest region whose core contains it. An object with no home is outside the sector and
-counted. Clusters and muons enter their home region only. A track enters its home region as a home track and every
-other region whose extended region contains it as a halo track, whether or not it has a home.
+counted. Every object, of every type, enters its home region as a home object and every other region whose extended
+region contains it as a halo object, also across the phi wrap. An object outside the sector enters no region as a
+home object, but it still enters as a halo object every region whose extended region contains it.
 
-Each region keeps, per type, the ``N_TRK``, ``N_HAD``, ``N_EM`` and ``N_MU`` entries of highest pT. Home and halo
-tracks compete for the same places. Equal pT is ordered canonically, earlier first. A home object that is not kept
-is counted as a regionizer truncation of its region. Halo tracks that are not kept are not counted. The kept entries
-of a type are numbered from 0 in descending pT, ties in canonical order. These numbers are the object indices used
-below.
+Each region keeps, per type, ``N_TRK`` tracks, ``N_HAD`` hadronic clusters, ``N_EM`` EM clusters and ``N_MU`` muons.
+Home objects rank ahead of halo objects, then higher pT ranks first, and equal pT is ordered canonically, earlier
+first. So a halo object only takes a place that the home objects of the region leave free. A home object that is not
+kept is counted as a regionizer truncation of its region. A halo object that is not kept is not counted, because
+its home region accounts for it. The kept entries of a type are numbered from 0 in this order. These numbers are the
+object indices used below, so on a tie in the linking steps a home object wins over a halo object.
 
 Distance
 ~~~~~~~~
@@ -357,42 +359,48 @@ to b + W - 1, for b from 0 to 64 - W. The peak is the largest window sum, the lo
 Linking
 ~~~~~~~
 
-Linking uses only home objects of the region. Halo tracks never link. All arg-min choices below take the smallest
-dR2 and, on ties, the lowest index.
+Every kept object of the region links, home and halo alike, with the rules below. All arg-min choices take the
+smallest dR2 and, on ties, the lowest index.
 
-1. Each muon m picks its best track among the home tracks inside cone_mu.
+1. Each muon m picks its best track among the tracks inside cone_mu.
 2. Each track picked by one or more muons goes to the muon with the smallest dR2, lowest muon on ties. That muon and
-   the track form a muon candidate with the track's pT, eta, phi and z0, representing 2 objects. A muon whose pick
-   went to another muon, or that picked none, yields a muon candidate from its own pT, eta and phi, with z0 = 0,
-   representing 1 object.
-3. Each EM cluster e picks its best track among the home tracks inside cone_em. A pick of a track that a muon won is
+   the track form a muon candidate with the track's pT, eta, phi and z0. A muon whose pick went to another muon, or
+   that picked none, yields a muon candidate from its own pT, eta and phi, with z0 = 0.
+3. Each EM cluster e picks its best track among the tracks inside cone_em. A pick of a track that a muon won is
    lost. A track picked by several EM clusters goes to the cluster with the smallest dR2, lowest cluster on ties.
 4. For each EM cluster e that won track t, the excess is pT(e) - pT(t), signed. When the excess is above the EM
-   threshold of e, e yields a photon with the excess as pT and t yields a charged hadron representing 1 object.
-   Otherwise e and t form an electron with the track's pT, eta, phi and z0, representing 2 objects. An EM cluster
-   that won no track yields a photon with its own pT, representing 1 object.
-5. Every other home track (not won by a muon or an EM cluster) picks its best hadronic cluster inside cone_had, and
-   yields a charged hadron with its own pT, eta, phi and z0, representing 1 object.
+   threshold of e, e yields a photon with the excess as pT and t yields a charged hadron. Otherwise e and t form an
+   electron with the track's pT, eta, phi and z0. An EM cluster that won no track yields a photon with its own pT.
+5. Every other track (not won by a muon or an EM cluster) picks its best hadronic cluster inside cone_had, and
+   yields a charged hadron with its own pT, eta, phi and z0.
 6. For each hadronic cluster h picked by at least one track, sum is the total pT of those tracks and the excess is
    pT(h) - sum, signed. When the excess is above the hadronic threshold of h, h yields a neutral hadron with the
-   excess as pT, representing 1 object. Otherwise h is absorbed, and the charged hadron of the lowest track that
-   picked h represents 2 objects. A cluster picked by no track yields a neutral hadron with its own pT.
+   excess as pT. Otherwise h is absorbed into the charged hadron of the lowest track that picked h. A cluster
+   picked by no track yields a neutral hadron with its own pT.
 
 The threshold of a cluster with pT p and eta e is res[16 x eta_bin + e_bin], from res_had or res_em, with eta_bin =
 min(|e| >> 7, 3) and e_bin the position of the leading one of p (0 when p is 0). "Above" is strictly greater, so a
 cluster exactly at threshold is absorbed. Photons and neutral hadrons take the cluster's eta and phi and z0 = 0.
 
-The candidates of a region are kept in slots: slot t for the candidate of track t (or halo track t), slot ``N_TRK``
-+ h for the neutral hadron of cluster h, slot ``N_TRK`` + ``N_HAD`` + e for the photon of EM cluster e, and slot
-``N_TRK`` + ``N_HAD`` + ``N_EM`` + m for the unlinked muon m. A halo track yields a halo charged candidate in its
-slot, representing 0 objects.
+The candidates of a region are kept in slots: slot t for the candidate of track t, slot ``N_TRK`` + h for the
+neutral hadron of cluster h, slot ``N_TRK`` + ``N_HAD`` + e for the photon of EM cluster e, and slot ``N_TRK`` +
+``N_HAD`` + ``N_EM`` + m for the unlinked muon m.
+
+Every candidate has a position object, which gives its eta and phi: the track for charged hadrons, electrons and
+muon candidates formed with a track, the cluster for photons and neutral hadrons, and the muon for a muon candidate
+without a track. A candidate whose position object is a halo object is a halo candidate, which the sorter drops as a
+duplicate of the candidate that the home region of that object emits. The objects that a candidate represents are
+its position object and the object linked into it (the muon of a muon candidate formed with a track, the EM cluster
+of an electron, the absorbed hadronic cluster of a charged hadron). Its object count is the number of those whose
+home is its region, 0 to 2. So a home candidate never counts a halo object, and a halo candidate counts only the home
+objects that it carries.
 
 Pile-up weighting
 ~~~~~~~~~~~~~~~~~
 
 Charged candidates are the charged hadrons, electrons and muon candidates formed with a track, halo ones included.
-A charged candidate with |z0 - vertex z0| > dz_cut is removed. The objects it represents are counted as pile-up
-removals of its region. The remaining charged candidates are vertex compatible. Muon candidates without a track are
+A charged candidate with |z0 - vertex z0| > dz_cut is removed. When it is not a halo candidate, its object count is
+counted as pile-up removals of its region. The remaining charged candidates are vertex compatible. Muon candidates without a track are
 neither charged nor neutral and pass unchanged.
 
 Each photon and neutral hadron n gets alpha from the vertex-compatible charged candidates c with dR2(n, c) <= cone_pu.
@@ -410,7 +418,8 @@ and e = L - 9 otherwise.
 6. With diff = alpha - median of the region: w = 0 when diff <= 0. Otherwise x = (min(diff, 65535) x inv_rms) >> 12,
    idx = min(x >> 4, 255), and w = weight[idx].
 7. The weighted pT is (pT x w) >> 8, saturated at 65535 (weights above 256 can raise it). A neutral whose weighted
-   pT is 0 or below min_wpt is removed and counted as a pile-up removal. Otherwise its pT becomes the weighted pT.
+   pT is 0 or below min_wpt is removed, and when it is not a halo candidate its object count is counted as pile-up
+   removals. Otherwise its pT becomes the weighted pT.
 
 RECIP[k] = round(65536 / (64 + k + 0.5)) and LOG2[k] = round(4096 log2(1 + (k + 0.5) / 128)), with halves rounded
 to even. The weight table is configuration. Its default is round(256 erf(u / sqrt(2))) at u = (i + 0.5) / 64, which
@@ -420,7 +429,9 @@ with 12 fraction bits, so idx steps by 1/64 of (alpha - median) / RMS.
 Sorting
 ~~~~~~~
 
-For each region, halo candidates and removed candidates are dropped without being counted. The remaining candidates
+For each region, halo candidates are dropped, and the object count of every halo candidate, removed or not, is
+counted as linked across a boundary. Removed candidates that are not halo candidates are dropped without being
+counted again. The remaining candidates
 are ordered by pT, descending, ties by lower slot, and the first 32 are kept. The objects represented by the others
 are counted as region truncations of that region. The kept candidates of all regions are ordered by pT, descending,
 ties by lower region and then lower slot, and the first 64 are output. The objects represented by the others are
@@ -429,10 +440,35 @@ counted as sector truncations of their region.
 Object balance
 ~~~~~~~~~~~~~~
 
-Every input object of an event is represented by exactly one output candidate or counted once, as a dropped object,
-as outside the sector, or as a regionizer, pile-up, region or sector truncation. The lost count in the first trailer
-word is the sum of those counts, so the input objects equal the objects represented by the output candidates plus
-the lost count.
+Every input object of an event is represented by exactly one output candidate of its home region or counted once,
+as a dropped object, as outside the sector, as a regionizer truncation, as linked across a boundary, as a pile-up
+removal, or as a region or sector truncation. The lost count in the first trailer word is the sum of those counts, so
+the input objects equal the objects represented by the output candidates plus the lost count. An object is never
+credited to a candidate of another region. A home object that is linked into a halo candidate (a home cluster
+absorbed by a halo track, a home muon or EM cluster linked to a halo track) is counted as linked across a boundary,
+whatever the neighbouring region outputs.
+
+Boundary particles
+~~~~~~~~~~~~~~~~~~
+
+A particle whose objects have different home regions is linked in each region that holds them, and only the home
+region of its position object outputs the candidate. For example, a track in the core of region 0 and its hadronic
+cluster just inside region 1 give region 0 a charged hadron that absorbs the halo cluster, while region 1 links the
+same pair with the track as a halo track and outputs nothing of it (the absorbed cluster is counted as linked across
+a boundary). When the cluster leaves a neutral excess, region 1 outputs that neutral hadron and region 0 drops its
+halo copy.
+
+The two regions reach the same decision, and the particle is output exactly as it would be inside one region, when
+all of these hold:
+
+* every object of the particle lies within the halo of the other region, which the default halo (40 counts in eta
+  and phi) ensures for every pair inside the largest default linking cone (cone_had, 1600, a radius of 40);
+* no object of the particle is truncated in either region;
+* no other object lies inside the linking cones around the particle's objects, so arbitration sees the same
+  candidates in both regions.
+
+Outside these conditions the two regions can link differently, and the particle's energy can appear twice or not at
+all. The object balance stays exact in every case, because each object is accounted for in its home region alone.
 
 Output frame
 ------------
@@ -511,7 +547,7 @@ The shadow and live windows hold 256 words with this layout. Unused bits read as
    * - 0
      - 7:0, 15:8
      - halo_eta, halo_phi
-     - 16, 16
+     - 40, 40
    * - 1
      - 13:0
      - cone_mu
@@ -695,6 +731,10 @@ bits 3:0 only when strobe 0 is set.
      - CNT_LINK l
      - RO
      - output events with any flag on link l, l from 0 to 4
+   * - 0x07C
+     - CNT_BOUNDARY
+     - RO
+     - objects linked across a boundary
    * - 0x400 + 4i
      - SHADOW i
      - RW

@@ -7,18 +7,8 @@ results=$build/results/top
 mkdir -p "$results"
 rm -f "$results"/*.status
 
-# name regions tracks
-matrix=(
-  "full_occupancy 6 24" "pileup 6 24" "empty 6 24" "halo_wrap 6 24" "ties 6 24" "link_errors 6 24"
-  "id_learning 6 24" "timing_errors 6 24" "commits 6 24" "commit_races 6 24" "resets 6 24" "em_pileup 6 24"
-  "full_occupancy 4 24" "pileup 4 24" "halo_wrap 4 24" "link_errors 4 24"
-  "full_occupancy 5 24" "pileup 5 24" "halo_wrap 5 24"
-  "full_occupancy 7 24" "pileup 7 24" "halo_wrap 7 24"
-  "full_occupancy 8 24" "pileup 8 24" "halo_wrap 8 24"
-  "full_occupancy 9 24" "pileup 9 24" "halo_wrap 9 24" "saturation 9 24" "resets 9 24" "link_errors 9 24"
-  "full_occupancy 6 16" "pileup 6 16" "halo_wrap 6 16" "ties 6 16"
-  "full_occupancy 6 32" "pileup 6 32" "halo_wrap 6 32" "ties 6 32" "commits 6 32"
-)
+# One test a line: name regions tracks
+mapfile -t matrix < <(grep -v -e '^#' -e '^[[:space:]]*$' dv/top_tests.txt)
 
 run_one() {
   local name=$1 regions=$2 tracks=$3
