@@ -74,9 +74,11 @@ Link receivers and event builder
 
 Regionizer
    Every object is tested against the core and halo windows of every region in one cycle, with phi taken modulo
-   1024. Each region keeps a top-K insertion sorter per object type, fed two tracks and one of each other type per
-   cycle in canonical order. Two banks alternate between events, so the lanes read one event while the next one
-   fills the other bank.
+   1024. An object of any type goes to its home region and, as a halo object, to every other region whose halo
+   contains it. Each region keeps a top-K insertion sorter per object type, fed two tracks and one of each other type
+   per cycle in canonical order. The sort key puts home objects ahead of halo objects, so a crowd of halo objects
+   from a neighbouring jet can never push out a home object. Two banks alternate between events, so the lanes read
+   one event while the next one fills the other bank.
 
 Vertex
    The vertex finder builds a 64-bin pT-weighted z0 histogram while the tracks stream past, then finds the heaviest
@@ -87,7 +89,10 @@ Linker
    track through pipelined distance units, and the best track of each muon and EM cluster and the best hadronic
    cluster of each track are kept. In the resolve phase, which overlaps the next scan, the claims are arbitrated,
    the EM and hadronic energies are compared with the resolution tables, and the candidates are formed in fixed
-   slots, one per input object.
+   slots, one per input object. Halo objects link exactly like home objects, so a track and a cluster on two sides
+   of a region boundary are linked in both regions. Each candidate is marked halo when its position object (the
+   track, or the cluster or muon of a candidate without a track) is a halo object, and it counts only the objects
+   whose home is its own region.
 
 Pile-up weighting
    A pile-up lane removes charged candidates away from the vertex and computes, for every photon and neutral hadron,
@@ -96,9 +101,17 @@ Pile-up weighting
    from the region's median in RMS units.
 
 Sorter and output
-   The sorter ranks each region's candidates, keeps 32, and merges them into the event's sector list of 64. The
-   output formatter sends the 64 candidate words and two trailer words back to back. Every object that is not
-   represented by an output candidate is counted by cause, and the first trailer word carries the exact total.
+   The sorter drops the halo candidates, ranks each region's remaining candidates, keeps 32, and merges them into
+   the event's sector list of 64. A home object carried by a dropped halo candidate (for example a home cluster
+   absorbed by a track of the next region) is counted as linked across a boundary, so no object is ever credited to
+   another region's candidate. The output formatter sends the 64 candidate words and two trailer words back to back.
+   Every object that is not represented by an output candidate is counted by cause, and the first trailer word
+   carries the exact total.
+
+   A particle on a region boundary comes out once: the region that is home to its track (or, without a track, to its
+   cluster or muon) emits it, and the neighbour links the same objects but drops the result. Both regions agree only
+   when each holds every object involved, which is why the default halo (40 counts) is as wide as the largest
+   default linking cone.
 
 Configuration
    Software writes the shadow bank over APB and commits it with a CRC. The commit engine waits until no event in
