@@ -26,9 +26,9 @@ Test names are top-level scenarios of ``dv/model/gen.py`` run by ``make test``.
      - A track and an EM cluster with different home regions are linked in one region and emitted again in the other,
        so an object is output twice or lost without being counted.
      - high
-     - Only home objects link. Clusters and muons go to their home region only. Tracks also enter neighbouring regions
-       as halo tracks, which serve the pile-up cone and are dropped by the sorter.
-     - ``halo_wrap``, ``pileup``
+     - First fixed by linking home objects only, with clusters and muons kept in their home region. That fix output
+       boundary particles twice (C1), so it was replaced by the rules of R9 to R11.
+     - see R9 to R11
    * - R3
      - A missing end-of-event keeps a frame open, so it swallows the next event's header, and a stray word before a
        header is taken as a bad header.
@@ -73,9 +73,8 @@ Test names are top-level scenarios of ``dv/model/gen.py`` run by ``make test``.
        only reaches region 1, where the track is a halo track. Both regions emit the energy, so the sector reports it
        twice. The object balance still holds.
      - medium
-     - Not fixed. It needs halo clusters and a rule that lets two regions agree on one link under different
-       truncation. Listed as a known issue.
-     - none yet
+     - Fixed by the change of R9.
+     - ``boundary_scan``
    * - C2
      - A soft pile-up track inside the EM cone of a hard photon becomes its best track, the pair forms an electron,
        and the z0 cut then removes the whole photon energy.
@@ -96,3 +95,62 @@ Test names are top-level scenarios of ``dv/model/gen.py`` run by ``make test``.
      - The ID is learned only when at least three links agree in two consecutive slots, and it is relearned when a
        majority shows a different, steadily incrementing ID for four slots.
      - ``id_learning``
+
+Region boundaries
+-----------------
+
+C1 led to a change of the plan: every object type enters the halos, every region links everything it holds, and a
+candidate is output only by the home region of its position object. The changed plan was reviewed again in the same
+way, and the findings below are covered by the top-level scenarios that run on every shipped build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - R9
+     - A 40 GeV charged hadron leaves its track at eta 99 in the core of region 0 and its cluster at eta 100 in the
+       core of region 1. Clusters do not enter halos and halo tracks do not link, so region 0 emits a 40 GeV charged
+       hadron and region 1 a 40 GeV neutral hadron. A muon split across a boundary gives a charged hadron and a muon.
+     - high
+     - Every object type enters the halos and every region links all it holds. A candidate is output only by the home
+       region of its position object (the track, or the cluster or muon of a candidate without a track). The default
+       halo is 40 counts, the radius of the largest default linking cone.
+     - ``boundary_scan`` (five particle kinds across an eta boundary, a phi boundary and the phi wrap, both ways
+       round, compared with the same particle inside a region)
+   * - R10
+     - A home cluster absorbed by a halo track was credited as represented across the boundary. When region 1 holds
+       track T and cluster C but not a second cluster C2 that region 0 holds, region 0 links T to C2 and drops C as a
+       halo neutral while region 1 absorbs C into its halo copy of T, so no output candidate holds C and the balance
+       still passes. A muon evicted from the neighbour's four places, a track truncated in its home region, and a
+       halo track from outside the sector lose objects the same way.
+     - high
+     - No object is credited to another region's candidate. A candidate counts only the objects whose home is its
+       region, and a home object in a halo candidate is counted as linked across a boundary. The reference model
+       also checks the balance by object identity.
+     - ``boundary_cases``, ``boundary_random``
+   * - R11
+     - Track T (home 0, pile-up z0) and cluster C (home 1) link in both regions. Region 0 removes T's candidate and
+       counts T, and the halo copy in region 1 was credited with C, so the trailer shows one lost object instead of
+       two. Eviction of the owner's candidate in the region or sector sort does the same.
+     - high
+     - Covered by the rule of R10, since C is counted in region 1 whatever region 0 does with T.
+     - ``boundary_cases`` (z0 cut, region-sort and sector-sort eviction of a boundary pair)
+   * - R12
+     - A jet in region 0 puts 12 EM clusters inside the halo of region 1. They fill the 12 EM places of region 1 and
+       evict the cluster of an isolated electron in its centre, which no other region holds.
+     - medium
+     - Home objects rank ahead of halo objects in the regionizer, so halo copies only take places that home objects
+       leave free. An evicted halo object is not counted.
+     - ``halo_capacity``
+   * - R13
+     - A home cluster evicted in its own region and absorbed by a home track of the neighbour as a halo cluster was
+       counted both as truncated and as represented.
+     - low
+     - The rule of R10 covers it, because the neighbour's candidate does not count halo objects, so the cluster is
+       counted once, as truncated.
+     - ``boundary_cases``, ``boundary_random`` with the identity check
