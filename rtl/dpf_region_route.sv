@@ -15,7 +15,7 @@ module dpf_region_route
     output logic [N_LINKS-1:0] valid_q,
     output dpf_obj_t [N_LINKS-1:0] obj_q,
     output logic [N_LINKS-1:0][N_REGIONS-1:0] home_q,
-    output logic [LINK_TRK1:0][N_REGIONS-1:0] halo_q
+    output logic [N_LINKS-1:0][N_REGIONS-1:0] halo_q
 );
 
   localparam int unsigned ETA_EXT_W = ETA_W + 2;
@@ -98,8 +98,6 @@ module dpf_region_route
     obj_q <= obj;
     for (int l = 0; l < N_LINKS; l++) begin
       home_q[l] <= lanes.valid[l] ? home[l] : '0;
-    end
-    for (int l = 0; l <= LINK_TRK1; l++) begin
       halo_q[l] <= lanes.valid[l] ? extended[l] & ~home[l] : '0;
     end
   end

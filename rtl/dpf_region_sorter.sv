@@ -1,7 +1,8 @@
 // Top-K insertion sorter for one object type of one region.
-// The list is kept in descending pT and takes up to two new objects per cycle. Objects arrive in canonical
-// order, so on equal pT a stored entry stays ahead of a new one, and insert 0 stays ahead of insert 1.
-// Home objects pushed past the last entry are flagged on lost_home for the truncation count.
+// The list is kept in descending order of the key {home, pT}, so home objects rank ahead of halo objects, and takes
+// up to two new objects per cycle. Objects arrive in canonical order, so on an equal key a stored entry stays ahead
+// of a new one, and insert 0 stays ahead of insert 1. Home objects pushed past the last entry are flagged on
+// lost_home for the truncation count.
 module dpf_region_sorter
   import dpf_pkg::*;
 #(
@@ -16,6 +17,15 @@ module dpf_region_sorter
     output logic [INSERTS-1:0] lost_home
 );
 
+  localparam int unsigned KEY_W = PT_W + 1;
+
+  // The valid bit is tested apart by every caller
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [KEY_W-1:0] key_of(input dpf_robj_t item);
+    return {item.home, item.obj.pt};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   dpf_robj_t high;
   dpf_robj_t low;
   logic [DEPTH-1:0] above_high;
@@ -28,7 +38,7 @@ module dpf_region_sorter
     assign low  = '0;
   end else begin : g_pair
     logic swap;
-    assign swap = insert_item[1].valid && (!insert_item[0].valid || insert_item[1].obj.pt > insert_item[0].obj.pt);
+    assign swap = insert_item[1].valid && (!insert_item[0].valid || key_of(insert_item[1]) > key_of(insert_item[0]));
     assign high = swap ? insert_item[1] : insert_item[0];
     assign low  = swap ? insert_item[0] : insert_item[1];
   end
@@ -36,10 +46,10 @@ module dpf_region_sorter
   // Entries that stay ahead of each new object
   always_comb begin
     for (int j = 0; j < DEPTH; j++) begin
-      above_high[j] = !high.valid || (entries[j].valid && entries[j].obj.pt >= high.obj.pt);
+      above_high[j] = !high.valid || (entries[j].valid && key_of(entries[j]) >= key_of(high));
     end
     for (int j = 0; j < DEPTH; j++) begin
-      above_low[j] = !low.valid || (entries[j].valid && entries[j].obj.pt >= low.obj.pt);
+      above_low[j] = !low.valid || (entries[j].valid && key_of(entries[j]) >= key_of(low));
     end
   end
 

@@ -28,7 +28,7 @@ module dpf_regionizer
   logic [N_LINKS-1:0] valid_q;
   dpf_obj_t [N_LINKS-1:0] obj_q;
   logic [N_LINKS-1:0][N_REGIONS-1:0] home_q;
-  logic [LINK_TRK1:0][N_REGIONS-1:0] halo_q;
+  logic [N_LINKS-1:0][N_REGIONS-1:0] halo_q;
 
   logic fill_bank;
   logic read_bank;
@@ -54,6 +54,16 @@ module dpf_regionizer
   logic [STEP_W-1:0] read_step;
   logic [INDEX_W-1:0] read_index;
   logic read_load;
+
+  // Entry offered to one region, home or halo
+  function automatic dpf_robj_t region_item(input logic enable, input logic valid, input logic home, input logic halo,
+                                            input dpf_obj_t obj);
+    dpf_robj_t item;
+    item.valid = enable && valid && (home || halo);
+    item.home  = home;
+    item.obj   = obj;
+    return item;
+  endfunction
 
   // Routing stage
   dpf_region_route #(
@@ -98,25 +108,14 @@ module dpf_regionizer
 
       always_comb begin
         for (int l = 0; l <= LINK_TRK1; l++) begin
-          trk_insert[l].valid = insert_bank[b] && valid_q[l] && (home_q[l][r] || halo_q[l][r]);
-          trk_insert[l].home  = home_q[l][r];
-          trk_insert[l].obj   = obj_q[l];
+          trk_insert[l] = region_item(insert_bank[b], valid_q[l], home_q[l][r], halo_q[l][r], obj_q[l]);
         end
-        had_insert[0] = '{
-            valid: insert_bank[b] && valid_q[LINK_HAD] && home_q[LINK_HAD][r],
-            home: 1'b1,
-            obj: obj_q[LINK_HAD]
-        };
-        em_insert[0] = '{
-            valid: insert_bank[b] && valid_q[LINK_EM] && home_q[LINK_EM][r],
-            home: 1'b1,
-            obj: obj_q[LINK_EM]
-        };
-        mu_insert[0] = '{
-            valid: insert_bank[b] && valid_q[LINK_MU] && home_q[LINK_MU][r],
-            home: 1'b1,
-            obj: obj_q[LINK_MU]
-        };
+        had_insert[0] =
+            region_item(insert_bank[b], valid_q[LINK_HAD], home_q[LINK_HAD][r], halo_q[LINK_HAD][r], obj_q[LINK_HAD]);
+        em_insert[0] =
+            region_item(insert_bank[b], valid_q[LINK_EM], home_q[LINK_EM][r], halo_q[LINK_EM][r], obj_q[LINK_EM]);
+        mu_insert[0] =
+            region_item(insert_bank[b], valid_q[LINK_MU], home_q[LINK_MU][r], halo_q[LINK_MU][r], obj_q[LINK_MU]);
       end
 
       dpf_region_sorter #(

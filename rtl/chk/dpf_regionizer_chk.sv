@@ -26,40 +26,59 @@ module dpf_regionizer_chk
     input logic [REGION_W-1:0] region_index[LANES]
 );
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PT_W:0] key_of(input dpf_robj_t item);
+    return {item.home, item.obj.pt};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Sorter lists
+  // A list is ordered by {home, pT} with its valid entries first, so no halo entry sits ahead of a home entry.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar r = 0; r < N_REGIONS; r++) begin : g_region
       logic [3:0] sorted;
+      logic [3:0] home_first;
       logic [3:0][7:0] count;
       logic [3:0][7:0] count_prev;
       logic cleared_prev;
 
       always_comb begin
+        logic [3:0] halo_seen;
         sorted = '1;
-        count  = '0;
+        home_first = '1;
+        halo_seen = '0;
+        count = '0;
         for (int j = 0; j < N_TRK; j++) begin
           count[0] += 8'(trk_entries[b][r][j].valid);
           if (j > 0 && trk_entries[b][r][j].valid) begin
-            sorted[0] &= trk_entries[b][r][j-1].valid && trk_entries[b][r][j-1].obj.pt >= trk_entries[b][r][j].obj.pt;
+            sorted[0] &= trk_entries[b][r][j-1].valid && key_of(trk_entries[b][r][j-1]) >= key_of(trk_entries[b][r][j]);
           end
+          if (trk_entries[b][r][j].valid && trk_entries[b][r][j].home) home_first[0] &= !halo_seen[0];
+          halo_seen[0] |= trk_entries[b][r][j].valid && !trk_entries[b][r][j].home;
         end
         for (int j = 0; j < N_HAD; j++) begin
           count[1] += 8'(had_entries[b][r][j].valid);
           if (j > 0 && had_entries[b][r][j].valid) begin
-            sorted[1] &= had_entries[b][r][j-1].valid && had_entries[b][r][j-1].obj.pt >= had_entries[b][r][j].obj.pt;
+            sorted[1] &= had_entries[b][r][j-1].valid && key_of(had_entries[b][r][j-1]) >= key_of(had_entries[b][r][j]);
           end
+          if (had_entries[b][r][j].valid && had_entries[b][r][j].home) home_first[1] &= !halo_seen[1];
+          halo_seen[1] |= had_entries[b][r][j].valid && !had_entries[b][r][j].home;
         end
         for (int j = 0; j < N_EM; j++) begin
           count[2] += 8'(em_entries[b][r][j].valid);
           if (j > 0 && em_entries[b][r][j].valid) begin
-            sorted[2] &= em_entries[b][r][j-1].valid && em_entries[b][r][j-1].obj.pt >= em_entries[b][r][j].obj.pt;
+            sorted[2] &= em_entries[b][r][j-1].valid && key_of(em_entries[b][r][j-1]) >= key_of(em_entries[b][r][j]);
           end
+          if (em_entries[b][r][j].valid && em_entries[b][r][j].home) home_first[2] &= !halo_seen[2];
+          halo_seen[2] |= em_entries[b][r][j].valid && !em_entries[b][r][j].home;
         end
         for (int j = 0; j < N_MU; j++) begin
           count[3] += 8'(mu_entries[b][r][j].valid);
           if (j > 0 && mu_entries[b][r][j].valid) begin
-            sorted[3] &= mu_entries[b][r][j-1].valid && mu_entries[b][r][j-1].obj.pt >= mu_entries[b][r][j].obj.pt;
+            sorted[3] &= mu_entries[b][r][j-1].valid && key_of(mu_entries[b][r][j-1]) >= key_of(mu_entries[b][r][j]);
           end
+          if (mu_entries[b][r][j].valid && mu_entries[b][r][j].home) home_first[3] &= !halo_seen[3];
+          halo_seen[3] |= mu_entries[b][r][j].valid && !mu_entries[b][r][j].home;
         end
       end
 
@@ -70,6 +89,8 @@ module dpf_regionizer_chk
 
       a_sorted :
       assert property (@(posedge clk) disable iff (rst) sorted == '1);
+      a_home_first :
+      assert property (@(posedge clk) disable iff (rst) home_first == '1);
 
       // Between clears a list only grows, by at most two tracks or one cluster or muon per cycle
       a_trk_count :
