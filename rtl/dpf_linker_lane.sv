@@ -159,10 +159,10 @@ module dpf_linker_lane
       for (int k = 0; k < REGION_SLOT; k++) begin
         if (scan_step == STEP_W'(k)) column[j] = scan_list[CPC*k+j];
       end
-      column_ok[j] = scan_on && column[j].valid && column[j].home;
+      column_ok[j] = scan_on && column[j].valid;
     end
 
-    for (int t = 0; t < N_TRK; t++) track_ok[t] = hold[0].trk[t].valid && hold[0].trk[t].home;
+    for (int t = 0; t < N_TRK; t++) track_ok[t] = hold[0].trk[t].valid;
   end
 
   // Cone of each column at the compare stage
@@ -337,24 +337,32 @@ module dpf_linker_lane
   logic [N_TRK-1:0][PT_W-1:0] early_trk_pt;
   logic [N_EM-1:0][PT_W-1:0] early_em_pt;
   logic [N_EM-1:0][ETA_W-1:0] early_em_eta;
+  logic [N_EM-1:0] early_em_home;
+  logic [N_MU-1:0] early_mu_home;
   logic [N_TRK-1:0][PT_W-1:0] middle_trk_pt;
+  logic [N_TRK-1:0] middle_trk_home;
   logic [N_EM-1:0][PT_W-1:0] middle_em_pt;
   logic [N_HAD-1:0][PT_W-1:0] late_had_pt;
   logic [N_HAD-1:0][ETA_W-1:0] late_had_eta;
+  logic [N_HAD-1:0] late_had_home;
 
   always_comb begin
     for (int t = 0; t < N_TRK; t++) begin
-      early_trk_pt[t]  = hold[1].trk[t].obj.pt;
+      early_trk_pt[t] = hold[1].trk[t].obj.pt;
       middle_trk_pt[t] = hold[2].trk[t].obj.pt;
+      middle_trk_home[t] = hold[2].trk[t].home;
     end
     for (int e = 0; e < N_EM; e++) begin
-      early_em_pt[e]  = hold[1].em[e].obj.pt;
-      early_em_eta[e] = hold[1].em[e].obj.eta;
-      middle_em_pt[e] = hold[2].em[e].obj.pt;
+      early_em_pt[e]   = hold[1].em[e].obj.pt;
+      early_em_eta[e]  = hold[1].em[e].obj.eta;
+      early_em_home[e] = hold[1].em[e].home;
+      middle_em_pt[e]  = hold[2].em[e].obj.pt;
     end
+    for (int m = 0; m < N_MU; m++) early_mu_home[m] = hold[1].mu[m].home;
     for (int h = 0; h < N_HAD; h++) begin
-      late_had_pt[h]  = hold[3].had[h].obj.pt;
-      late_had_eta[h] = hold[3].had[h].obj.eta;
+      late_had_pt[h]   = hold[3].had[h].obj.pt;
+      late_had_eta[h]  = hold[3].had[h].obj.eta;
+      late_had_home[h] = hold[3].had[h].home;
     end
   end
 
@@ -380,11 +388,15 @@ module dpf_linker_lane
       .early_trk_pt(early_trk_pt),
       .early_em_pt(early_em_pt),
       .early_em_eta(early_em_eta),
+      .early_em_home(early_em_home),
+      .early_mu_home(early_mu_home),
       .middle_trk_pt(middle_trk_pt),
+      .middle_trk_home(middle_trk_home),
       .middle_em_pt(middle_em_pt),
       .late_bank(hold[3].tag.bank),
       .late_had_pt(late_had_pt),
       .late_had_eta(late_had_eta),
+      .late_had_home(late_had_home),
       .trk_ctype(trk_ctype),
       .trk_nobj(trk_nobj),
       .had_neutral(had_neutral),
@@ -395,6 +407,7 @@ module dpf_linker_lane
   );
 
   // Candidate slots
+  // The halo flag follows the position object. A cluster or free muon candidate counts only its own object.
   dpf_cand_t cand[N_CAND];
 
   always_comb begin
@@ -405,27 +418,24 @@ module dpf_linker_lane
       track = hold[HOLDS-1].trk[t];
       if (track.valid) begin
         cand[t].valid = 1'b1;
+        cand[t].ctype = trk_ctype[t];
+        cand[t].halo = !track.home;
+        cand[t].nobj = trk_nobj[t];
         cand[t].pt = track.obj.pt;
         cand[t].eta = track.obj.eta;
         cand[t].phi = track.obj.phi;
         cand[t].z0 = track.obj.z0;
-        if (track.home) begin
-          cand[t].ctype = trk_ctype[t];
-          cand[t].nobj  = trk_nobj[t];
-        end else begin
-          cand[t].ctype = CT_CHARGED;
-          cand[t].halo  = 1'b1;
-        end
       end
     end
 
     for (int h = 0; h < N_HAD; h++) begin
       dpf_robj_t cluster;
       cluster = hold[HOLDS-1].had[h];
-      if (cluster.valid && cluster.home && had_neutral[h]) begin
+      if (cluster.valid && had_neutral[h]) begin
         cand[N_TRK+h].valid = 1'b1;
         cand[N_TRK+h].ctype = CT_NEUTRAL;
-        cand[N_TRK+h].nobj = 2'd1;
+        cand[N_TRK+h].halo = !cluster.home;
+        cand[N_TRK+h].nobj = 2'(cluster.home);
         cand[N_TRK+h].pt = had_pt[h];
         cand[N_TRK+h].eta = cluster.obj.eta;
         cand[N_TRK+h].phi = cluster.obj.phi;
@@ -435,10 +445,11 @@ module dpf_linker_lane
     for (int e = 0; e < N_EM; e++) begin
       dpf_robj_t cluster;
       cluster = hold[HOLDS-1].em[e];
-      if (cluster.valid && cluster.home && em_photon[e]) begin
+      if (cluster.valid && em_photon[e]) begin
         cand[N_TRK+N_HAD+e].valid = 1'b1;
         cand[N_TRK+N_HAD+e].ctype = CT_PHOTON;
-        cand[N_TRK+N_HAD+e].nobj = 2'd1;
+        cand[N_TRK+N_HAD+e].halo = !cluster.home;
+        cand[N_TRK+N_HAD+e].nobj = 2'(cluster.home);
         cand[N_TRK+N_HAD+e].pt = em_pt[e];
         cand[N_TRK+N_HAD+e].eta = cluster.obj.eta;
         cand[N_TRK+N_HAD+e].phi = cluster.obj.phi;
@@ -448,10 +459,11 @@ module dpf_linker_lane
     for (int m = 0; m < N_MU; m++) begin
       dpf_robj_t muon;
       muon = hold[HOLDS-1].mu[m];
-      if (muon.valid && muon.home && mu_free[m]) begin
+      if (muon.valid && mu_free[m]) begin
         cand[N_TRK+N_HAD+N_EM+m].valid = 1'b1;
         cand[N_TRK+N_HAD+N_EM+m].ctype = CT_MUON;
-        cand[N_TRK+N_HAD+N_EM+m].nobj = 2'd1;
+        cand[N_TRK+N_HAD+N_EM+m].halo = !muon.home;
+        cand[N_TRK+N_HAD+N_EM+m].nobj = 2'(muon.home);
         cand[N_TRK+N_HAD+N_EM+m].pt = muon.obj.pt;
         cand[N_TRK+N_HAD+N_EM+m].eta = muon.obj.eta;
         cand[N_TRK+N_HAD+N_EM+m].phi = muon.obj.phi;

@@ -30,11 +30,15 @@ module dpf_linker_resolve
     input logic [N_TRK-1:0][PT_W-1:0] early_trk_pt,
     input logic [N_EM-1:0][PT_W-1:0] early_em_pt,
     input logic [N_EM-1:0][ETA_W-1:0] early_em_eta,
+    input logic [N_EM-1:0] early_em_home,
+    input logic [N_MU-1:0] early_mu_home,
     input logic [N_TRK-1:0][PT_W-1:0] middle_trk_pt,
+    input logic [N_TRK-1:0] middle_trk_home,
     input logic [N_EM-1:0][PT_W-1:0] middle_em_pt,
     input logic late_bank,
     input logic [N_HAD-1:0][PT_W-1:0] late_had_pt,
     input logic [N_HAD-1:0][ETA_W-1:0] late_had_eta,
+    input logic [N_HAD-1:0] late_had_home,
 
     output dpf_ctype_e [N_TRK-1:0] trk_ctype,
     output logic [N_TRK-1:0][1:0] trk_nobj,
@@ -130,14 +134,19 @@ module dpf_linker_resolve
 
   // Tracks won by muons, and EM picks that survive them
   logic [N_TRK-1:0] trk_mu_won;
+  logic [N_TRK-1:0] trk_mu_home;
   logic [ N_EM-1:0] em_alive;
 
   always_ff @(posedge clk) begin
     if (strobe[EM_PREP_AT]) begin
       for (int t = 0; t < N_TRK; t++) begin
-        trk_mu_won[t] <= 1'b0;
+        trk_mu_won[t]  <= 1'b0;
+        trk_mu_home[t] <= 1'b0;
         for (int m = 0; m < N_MU; m++) begin
-          if (mu_win[m] && mu_track_r[m] == TRK_IDX_W'(t)) trk_mu_won[t] <= 1'b1;
+          if (mu_win[m] && mu_track_r[m] == TRK_IDX_W'(t)) begin
+            trk_mu_won[t]  <= 1'b1;
+            trk_mu_home[t] <= early_mu_home[m];
+          end
         end
       end
       for (int e = 0; e < N_EM; e++) begin
@@ -175,15 +184,20 @@ module dpf_linker_resolve
 
   // Tracks won by EM clusters, and the EM threshold
   logic [N_TRK-1:0] trk_em_won;
+  logic [N_TRK-1:0] trk_em_home;
   logic [N_EM-1:0][PT_W-1:0] em_trk_pt;
   logic [N_EM-1:0][15:0] em_threshold;
 
   always_ff @(posedge clk) begin
     if (strobe[EM_WON_AT]) begin
       for (int t = 0; t < N_TRK; t++) begin
-        trk_em_won[t] <= 1'b0;
+        trk_em_won[t]  <= 1'b0;
+        trk_em_home[t] <= 1'b0;
         for (int e = 0; e < N_EM; e++) begin
-          if (em_win[e] && em_track_r[e] == TRK_IDX_W'(t)) trk_em_won[t] <= 1'b1;
+          if (em_win[e] && em_track_r[e] == TRK_IDX_W'(t)) begin
+            trk_em_won[t]  <= 1'b1;
+            trk_em_home[t] <= early_em_home[e];
+          end
         end
       end
       for (int e = 0; e < N_EM; e++) begin
@@ -262,6 +276,8 @@ module dpf_linker_resolve
   end
 
   // Track, EM and muon decisions
+  // The object count of a track candidate is the home bit of the track plus that of its linked muon or EM cluster.
+  // An absorbed hadronic cluster is added at the end.
   typedef struct packed {
     dpf_ctype_e [N_TRK-1:0] trk_ctype;
     logic [N_TRK-1:0][1:0] trk_nobj;
@@ -278,13 +294,13 @@ module dpf_linker_resolve
     for (int t = 0; t < N_TRK; t++) begin
       if (trk_mu_won[t]) begin
         decide_next.trk_ctype[t] = CT_MUON;
-        decide_next.trk_nobj[t]  = 2'd2;
+        decide_next.trk_nobj[t]  = 2'(middle_trk_home[t]) + 2'(trk_mu_home[t]);
       end else if (trk_em_won[t] && !trk_em_split[t]) begin
         decide_next.trk_ctype[t] = CT_ELECTRON;
-        decide_next.trk_nobj[t]  = 2'd2;
+        decide_next.trk_nobj[t]  = 2'(middle_trk_home[t]) + 2'(trk_em_home[t]);
       end else begin
         decide_next.trk_ctype[t] = CT_CHARGED;
-        decide_next.trk_nobj[t]  = 2'd1;
+        decide_next.trk_nobj[t]  = 2'(middle_trk_home[t]);
       end
     end
     for (int e = 0; e < N_EM; e++) begin
@@ -370,7 +386,7 @@ module dpf_linker_resolve
   logic [N_HAD-1:0] had_neutral_r;
   logic [N_HAD-1:0] had_absorbed;
   logic [N_HAD-1:0][PT_W-1:0] had_pt_r;
-  logic [N_TRK-1:0] trk_absorbs;
+  logic [N_TRK-1:0] trk_absorbs_home;
 
   always_ff @(posedge clk) begin
     if (strobe[HAD_INDEX_AT]) begin
@@ -400,9 +416,9 @@ module dpf_linker_resolve
   always_ff @(posedge clk) begin
     if (strobe[ABSORB_AT]) begin
       for (int t = 0; t < N_TRK; t++) begin
-        trk_absorbs[t] <= 1'b0;
+        trk_absorbs_home[t] <= 1'b0;
         for (int h = 0; h < N_HAD; h++) begin
-          if (had_absorbed[h] && had_owner_hold[h] == TRK_IDX_W'(t)) trk_absorbs[t] <= 1'b1;
+          if (had_absorbed[h] && late_had_home[h] && had_owner_hold[h] == TRK_IDX_W'(t)) trk_absorbs_home[t] <= 1'b1;
         end
       end
     end
@@ -411,7 +427,7 @@ module dpf_linker_resolve
   // Outputs, held over the assembly cycle
   always_comb begin
     trk_ctype = decision_hold.trk_ctype;
-    for (int t = 0; t < N_TRK; t++) trk_nobj[t] = trk_absorbs[t] ? 2'd2 : decision_hold.trk_nobj[t];
+    for (int t = 0; t < N_TRK; t++) trk_nobj[t] = decision_hold.trk_nobj[t] + 2'(trk_absorbs_home[t]);
     em_photon = decision_hold.em_photon;
     em_pt = decision_hold.em_pt;
     mu_free = decision_hold.mu_free;

@@ -428,7 +428,9 @@ module dpf_puppi_lane
     end
     neutral_count = '0;
     for (int n = 0; n < N_NEU; n++) begin
-      if (is_neutral(ring_cand[read_ptr][N_TRK+n].valid, ring_cand[read_ptr][N_TRK+n].ctype) && result_removed[n]) begin
+      if (is_neutral(
+              ring_cand[read_ptr][N_TRK+n].valid, ring_cand[read_ptr][N_TRK+n].ctype
+          ) && result_removed[n] && !ring_cand[read_ptr][N_TRK+n].halo) begin
         neutral_count = neutral_count + COUNT_W'(ring_cand[read_ptr][N_TRK+n].nobj);
       end
     end
