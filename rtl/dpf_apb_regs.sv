@@ -59,7 +59,7 @@ module dpf_apb_regs
 
   localparam dpf_cfg_t CFG_DEFAULT = dpf_cfg_default(N_REGIONS);
 
-  localparam logic [APB_ADDR_W-1:0] CNT_LAST = REG_CNT_LINK_BASE + APB_ADDR_W'(4 * (N_LINKS - 1));
+  localparam logic [APB_ADDR_W-1:0] CNT_LAST = REG_CNT_BOUNDARY;
   localparam int unsigned N_COUNTERS = counter_slot(CNT_LAST) + 1;
   localparam int unsigned CNT_EVENTS = 0;
   localparam int unsigned CNT_DROPS = counter_slot(REG_CNT_DROPS);
@@ -72,6 +72,7 @@ module dpf_apb_regs
   localparam int unsigned CNT_APPLIED = counter_slot(REG_CNT_APPLIED);
   localparam int unsigned CNT_REJECTED = counter_slot(REG_CNT_REJECTED);
   localparam int unsigned CNT_LINK = counter_slot(REG_CNT_LINK_BASE);
+  localparam int unsigned CNT_BOUNDARY = counter_slot(REG_CNT_BOUNDARY);
   localparam logic [31:0] BUILD0 = {8'(N_MU), 8'(N_EM), 8'(N_HAD), 8'(N_TRK)};
   localparam logic [31:0] BUILD1 = {4'd0, 12'(ORBIT_BX), 8'(N_OUT), 8'(N_REGIONS)};
 
@@ -245,6 +246,7 @@ module dpf_apb_regs
       counter_increment[CNT_REGION_TRUNC] = event_causes.region_trunc;
       counter_increment[CNT_SECTOR_TRUNC] = event_causes.sector_trunc;
       counter_increment[CNT_PILEUP] = event_causes.pileup;
+      counter_increment[CNT_BOUNDARY] = event_causes.boundary;
       for (int unsigned l = 0; l < N_LINKS; l++) begin
         counter_increment[CNT_LINK+l] = COUNT_W'(event_link_flags[3*l+:3] != 3'd0);
       end

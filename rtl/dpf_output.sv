@@ -31,7 +31,7 @@ module dpf_output
 
   always_comb begin
     lost = sorted.causes.drops + sorted.causes.outside + sorted.causes.regz_trunc + sorted.causes.region_trunc +
-        sorted.causes.sector_trunc + sorted.causes.pileup;
+        sorted.causes.sector_trunc + sorted.causes.pileup + sorted.causes.boundary;
     trailer = '0;
     trailer[TR_ID_LSB+:EVENT_ID_W] = sorted.tag.event_id;
     trailer[TR_BX_LSB+:BX_W] = sorted.tag.bx;

@@ -148,6 +148,7 @@ package dpf_pkg;
     logic [COUNT_W-1:0] region_trunc;
     logic [COUNT_W-1:0] sector_trunc;
     logic [COUNT_W-1:0] pileup;
+    logic [COUNT_W-1:0] boundary;
   } dpf_causes_t;
 
   // Region bounds and pile-up parameters of one region
@@ -226,6 +227,7 @@ package dpf_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_APPLIED = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_REJECTED = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_LINK_BASE = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_BOUNDARY = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] SHADOW_BASE = 12'h400;
   localparam logic [APB_ADDR_W-1:0] LIVE_BASE = 12'h800;
 
@@ -295,8 +297,8 @@ package dpf_pkg;
   function automatic dpf_cfg_t dpf_cfg_default(input int unsigned n_regions);
     dpf_cfg_t cfg;
     cfg = '0;
-    cfg.halo_eta = 8'd16;
-    cfg.halo_phi = 8'd16;
+    cfg.halo_eta = 8'd40;
+    cfg.halo_phi = 8'd40;
     cfg.cone_mu = 14'd400;
     cfg.cone_em = 14'd256;
     cfg.cone_had = 14'd1600;

@@ -1,8 +1,9 @@
 // Per-region ranking of one lane's candidates.
 // We drop halo and removed candidates and rank the rest by pairwise comparison, a candidate's rank being the number
 // of candidates that beat it (higher pT, or equal pT in a lower slot). The 32 best are placed in rank order and the
-// objects represented by the others are counted as region truncations. A record enters every 11 cycles and its
-// result appears four cycles later, held until the next result.
+// objects represented by the others are counted as region truncations. The objects of the halo candidates are
+// counted apart as linked across a boundary. A record enters every 11 cycles and its result appears four cycles
+// later, held until the next result.
 module dpf_sort_rank
   import dpf_pkg::*;
 #(
@@ -20,7 +21,8 @@ module dpf_sort_rank
     output dpf_cand_t out_cand[N_REGION_CANDS],
     output logic [SLOT_W-1:0] out_slot[N_REGION_CANDS],
     output logic [COUNT_W-1:0] out_region_trunc,
-    output logic [COUNT_W-1:0] out_kept_nobj
+    output logic [COUNT_W-1:0] out_kept_nobj,
+    output logic [COUNT_W-1:0] out_boundary
 );
 
   localparam int unsigned KEEP_W = $clog2(N_REGION_CANDS);
@@ -35,6 +37,7 @@ module dpf_sort_rank
 
   logic [RANK_W-1:0] rank_q[N_CAND];
   logic keep_q[N_CAND];
+  logic [COUNT_W-1:0] boundary_q;
 
   // Control
   always_ff @(posedge clk) begin
@@ -84,6 +87,18 @@ module dpf_sort_rank
     end
   end
 
+  // Objects of halo candidates, removed or not
+  always_ff @(posedge clk) begin
+    if (stage_valid[1]) begin
+      logic [COUNT_W-1:0] boundary;
+      boundary = '0;
+      for (int unsigned i = 0; i < N_CAND; i++) begin
+        if (cand_q[i].valid && cand_q[i].halo) boundary = boundary + COUNT_W'(cand_q[i].nobj);
+      end
+      boundary_q <= boundary;
+    end
+  end
+
   // Place and count
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
@@ -117,6 +132,7 @@ module dpf_sort_rank
       end
       out_region_trunc <= region_trunc;
       out_kept_nobj <= kept_nobj;
+      out_boundary <= boundary_q;
     end
   end
 

@@ -90,6 +90,7 @@ module dpf_sorter
   logic [SLOT_W-1:0] rank_slot[LANES][N_REGION_CANDS];
   logic [COUNT_W-1:0] rank_region_trunc[LANES];
   logic [COUNT_W-1:0] rank_kept_nobj[LANES];
+  logic [COUNT_W-1:0] rank_boundary[LANES];
   logic [LANES-1:0] launch;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -113,7 +114,8 @@ module dpf_sorter
         .out_cand(rank_cand[l]),
         .out_slot(rank_slot[l]),
         .out_region_trunc(rank_region_trunc[l]),
-        .out_kept_nobj(rank_kept_nobj[l])
+        .out_kept_nobj(rank_kept_nobj[l]),
+        .out_boundary(rank_boundary[l])
     );
 
     // Lane l merges MERGE_LAT * l cycles after its ranking is ready
@@ -183,6 +185,7 @@ module dpf_sorter
   logic [TRAILER_REGION_W-1:0] region_kept_q[N_REGIONS];
   logic [COUNT_W-1:0] regz_sum_q;
   logic [COUNT_W-1:0] pileup_sum_q;
+  logic [COUNT_W-1:0] boundary_sum_q;
   logic [COUNT_W-1:0] region_trunc_sum_q;
   logic [COUNT_W-1:0] kept_sum_q;
 
@@ -202,11 +205,13 @@ module dpf_sorter
       if (merge_first) begin
         regz_sum_q <= lane_trunc_q[merge_lane];
         pileup_sum_q <= lane_pileup_q[merge_lane];
+        boundary_sum_q <= rank_boundary[merge_lane];
         region_trunc_sum_q <= rank_region_trunc[merge_lane];
         kept_sum_q <= rank_kept_nobj[merge_lane];
       end else begin
         regz_sum_q <= regz_sum_q + lane_trunc_q[merge_lane];
         pileup_sum_q <= pileup_sum_q + lane_pileup_q[merge_lane];
+        boundary_sum_q <= boundary_sum_q + rank_boundary[merge_lane];
         region_trunc_sum_q <= region_trunc_sum_q + rank_region_trunc[merge_lane];
         kept_sum_q <= kept_sum_q + rank_kept_nobj[merge_lane];
       end
@@ -288,6 +293,7 @@ module dpf_sorter
       sorted.causes.region_trunc <= region_trunc_sum_q;
       sorted.causes.sector_trunc <= kept_sum_q - final_sum_q;
       sorted.causes.pileup <= pileup_sum_q;
+      sorted.causes.boundary <= boundary_sum_q;
     end
   end
 

@@ -25,6 +25,7 @@
 #define DPF_REG_CNT_LINK_BASE 0x068u
 #define DPF_REG_CNT_LINK(l) (DPF_REG_CNT_LINK_BASE + 4u * (l))
 #define DPF_N_LINKS 5u
+#define DPF_REG_CNT_BOUNDARY 0x07Cu
 
 /* Configuration windows */
 #define DPF_SHADOW_BASE 0x400u

@@ -41,6 +41,7 @@ int main(void) {
     snprintf(name, sizeof name, "REG_CNT_LINK_%u", l);
     value(name, DPF_REG_CNT_LINK(l));
   }
+  value("REG_CNT_BOUNDARY", DPF_REG_CNT_BOUNDARY);
   value("SHADOW_BASE", DPF_SHADOW_BASE);
   value("LIVE_BASE", DPF_LIVE_BASE);
   value("SHADOW_LAST", DPF_SHADOW(DPF_CFG_WORDS - 1u));

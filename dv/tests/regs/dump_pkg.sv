@@ -62,6 +62,7 @@ module dump_pkg;
     for (int unsigned l = 0; l < N_LINKS; l++) begin
       value($sformatf("REG_CNT_LINK_%0d", l), REG_CNT_LINK_BASE + 4 * l);
     end
+    value("REG_CNT_BOUNDARY", REG_CNT_BOUNDARY);
     value("SHADOW_BASE", SHADOW_BASE);
     value("LIVE_BASE", LIVE_BASE);
     value("SHADOW_LAST", SHADOW_BASE + 4 * (CFG_WORDS - 1));
