@@ -60,6 +60,7 @@ REG_CNT_TIMING = 0x05C
 REG_CNT_APPLIED = 0x060
 REG_CNT_REJECTED = 0x064
 REG_CNT_LINK_BASE = 0x068
+REG_CNT_BOUNDARY = 0x07C
 SHADOW_BASE = 0x400
 LIVE_BASE = 0x800
 BLOCK_ID = 0x44504601
@@ -72,6 +73,7 @@ EVENT_COUNTERS = {
     REG_CNT_REGION_TRUNC: "region_trunc",
     REG_CNT_SECTOR_TRUNC: "sector_trunc",
     REG_CNT_PILEUP: "pileup",
+    REG_CNT_BOUNDARY: "boundary",
 }
 for _link in range(N_LINKS):
     EVENT_COUNTERS[REG_CNT_LINK_BASE + 4 * _link] = "link%d" % _link
@@ -164,7 +166,7 @@ def res_default(kind):
 
 def default_words(n_regions):
     words = [0] * CFG_WORDS
-    words[0] = 16 | (16 << 8)
+    words[0] = 40 | (40 << 8)
     words[1] = 400
     words[2] = 256
     words[3] = 1600
@@ -252,9 +254,11 @@ def header_word(link, count, bx, event_id):
 
 
 class Cand:
-    __slots__ = ("ctype", "pt", "eta", "phi", "z0", "nobj", "halo", "removed", "slot")
+    """members holds (link, index, home) of every object the candidate represents, its position object first."""
 
-    def __init__(self, ctype, pt, eta, phi, z0, nobj, slot, halo=False):
+    __slots__ = ("ctype", "pt", "eta", "phi", "z0", "nobj", "halo", "removed", "slot", "members")
+
+    def __init__(self, ctype, pt, eta, phi, z0, nobj, slot, halo=False, members=None):
         self.ctype = ctype
         self.pt = pt
         self.eta = eta
@@ -264,6 +268,7 @@ class Cand:
         self.slot = slot
         self.halo = halo
         self.removed = False
+        self.members = members
 
     def __repr__(self):
         return "Cand(t%d pt%d eta%d phi%d z%d n%d s%d%s%s)" % (
@@ -291,14 +296,25 @@ def in_extended(obj, bounds, halo_eta, halo_phi):
 
 
 class Region:
-    """Kept entries of one region, each list in object-index order."""
+    """Kept entries of one region, each list in object-index order, with a home flag per entry."""
 
     def __init__(self):
         self.tracks = []
         self.home = []
         self.had = []
+        self.had_home = []
         self.em = []
+        self.em_home = []
         self.mu = []
+        self.mu_home = []
+
+    def entries(self, kind):
+        return self.tracks if kind == "trk" else getattr(self, kind)
+
+    def home_flags(self, kind):
+        # Entries without a flag are home objects, as in benches that fill only the track flags
+        flags = self.home if kind == "trk" else getattr(self, kind + "_home")
+        return [flags[i] if i < len(flags) else True for i in range(len(self.entries(kind)))]
 
 
 def canonical(link_objects):
@@ -312,6 +328,13 @@ def canonical(link_objects):
     return objects
 
 
+def home_region(obj, cfg, n_regions):
+    for r in range(n_regions):
+        if in_core(obj, cfg.regions[r]):
+            return r
+    return None
+
+
 def regionize(objects, cfg, build):
     """Returns the regions, the outside count and the regionizer truncations per region."""
     n_regions = build.n_regions
@@ -320,19 +343,14 @@ def regionize(objects, cfg, build):
     outside = 0
     for obj in objects:
         kind = LINK_KIND[obj.link]
-        home = None
-        for r in range(n_regions):
-            if in_core(obj, bounds[r]):
-                home = r
-                break
+        home = home_region(obj, cfg, n_regions)
         if home is None:
             outside += 1
         else:
             entries[home][kind].append((obj, True))
-        if kind == "trk":
-            for r in range(n_regions):
-                if r != home and in_extended(obj, bounds[r], cfg.halo_eta, cfg.halo_phi):
-                    entries[r]["trk"].append((obj, False))
+        for r in range(n_regions):
+            if r != home and in_extended(obj, bounds[r], cfg.halo_eta, cfg.halo_phi):
+                entries[r][kind].append((obj, False))
 
     regions = []
     regz_trunc = [0] * n_regions
@@ -340,8 +358,8 @@ def regionize(objects, cfg, build):
     for r in range(n_regions):
         region = Region()
         for kind, limit in limits.items():
-            # stable sort keeps canonical order on equal pT
-            ordered = sorted(entries[r][kind], key=lambda entry: -entry[0].pt)
+            # home entries first, then pT; the stable sort keeps canonical order on ties
+            ordered = sorted(entries[r][kind], key=lambda entry: (not entry[1], -entry[0].pt))
             regz_trunc[r] += sum(1 for _, home in ordered[limit:] if home)
             kept = ordered[:limit]
             if kind == "trk":
@@ -349,6 +367,7 @@ def regionize(objects, cfg, build):
                 region.home = [home for _, home in kept]
             else:
                 setattr(region, kind, [obj for obj, _ in kept])
+                setattr(region, kind + "_home", [home for _, home in kept])
         regions.append(region)
     return regions, outside, regz_trunc
 
@@ -392,11 +411,28 @@ def best_match(obj, targets, indices, cone):
     return best, best_d
 
 
+def make_cand(ctype, pt, z0, slot, position, *linked):
+    """Candidate placed at its position object; position and linked are (obj, home) pairs."""
+    members = tuple((obj.link, obj.index, home) for obj, home in (position,) + linked)
+    nobj = sum(1 for _, _, home in members if home)
+    obj = position[0]
+    return Cand(ctype, pt, obj.eta, obj.phi, z0, nobj, slot, halo=not position[1], members=members)
+
+
+def absorb(cand, cluster):
+    cand.members = cand.members + ((cluster[0].link, cluster[0].index, cluster[1]),)
+    cand.nobj += int(cluster[1])
+
+
 def link_region(region, cfg, build):
-    """Candidates of one region keyed by slot."""
+    """Candidates of one region keyed by slot. Home and halo entries link alike."""
     n_trk = build.n_trk
     tracks = region.tracks
-    home_tracks = [t for t in range(len(tracks)) if region.home[t]]
+    every_track = range(len(tracks))
+    trk = list(zip(tracks, region.home_flags("trk")))
+    had = list(zip(region.had, region.home_flags("had")))
+    em = list(zip(region.em, region.home_flags("em")))
+    mu = list(zip(region.mu, region.home_flags("mu")))
     had_base = n_trk
     em_base = n_trk + N_HAD
     mu_base = n_trk + N_HAD + N_EM
@@ -404,66 +440,61 @@ def link_region(region, cfg, build):
 
     # muons
     mu_claims = {}
-    for m, muon in enumerate(region.mu):
-        t, d = best_match(muon, tracks, home_tracks, cfg.cone_mu)
+    for m, (muon, _) in enumerate(mu):
+        t, d = best_match(muon, tracks, every_track, cfg.cone_mu)
         if t is not None and (t not in mu_claims or d < mu_claims[t][0]):
             mu_claims[t] = (d, m)
     mu_track = {m: t for t, (_, m) in mu_claims.items()}
-    for m, muon in enumerate(region.mu):
+    for m, muon in enumerate(mu):
         if m in mu_track:
-            trk = tracks[mu_track[m]]
-            cands[mu_track[m]] = Cand(CT_MUON, trk.pt, trk.eta, trk.phi, trk.z0, 2, mu_track[m])
+            t = mu_track[m]
+            cands[t] = make_cand(CT_MUON, tracks[t].pt, tracks[t].z0, t, trk[t], muon)
         else:
-            cands[mu_base + m] = Cand(CT_MUON, muon.pt, muon.eta, muon.phi, 0, 1, mu_base + m)
+            cands[mu_base + m] = make_cand(CT_MUON, muon[0].pt, 0, mu_base + m, muon)
 
     # EM clusters
     em_claims = {}
-    for e, cluster in enumerate(region.em):
-        t, d = best_match(cluster, tracks, home_tracks, cfg.cone_em)
+    for e, (cluster, _) in enumerate(em):
+        t, d = best_match(cluster, tracks, every_track, cfg.cone_em)
         if t is None or t in mu_claims:
             continue
         if t not in em_claims or d < em_claims[t][0]:
             em_claims[t] = (d, e)
     em_track = {e: t for t, (_, e) in em_claims.items()}
-    for e, cluster in enumerate(region.em):
+    for e, cluster in enumerate(em):
         slot = em_base + e
+        pt = cluster[0].pt
         if e in em_track:
             t = em_track[e]
-            trk = tracks[t]
-            excess = cluster.pt - trk.pt
-            if excess > threshold(cfg.res_em, cluster.pt, cluster.eta):
-                cands[slot] = Cand(CT_PHOTON, excess, cluster.eta, cluster.phi, 0, 1, slot)
-                cands[t] = Cand(CT_CHARGED, trk.pt, trk.eta, trk.phi, trk.z0, 1, t)
+            excess = pt - tracks[t].pt
+            if excess > threshold(cfg.res_em, pt, cluster[0].eta):
+                cands[slot] = make_cand(CT_PHOTON, excess, 0, slot, cluster)
+                cands[t] = make_cand(CT_CHARGED, tracks[t].pt, tracks[t].z0, t, trk[t])
             else:
-                cands[t] = Cand(CT_ELECTRON, trk.pt, trk.eta, trk.phi, trk.z0, 2, t)
+                cands[t] = make_cand(CT_ELECTRON, tracks[t].pt, tracks[t].z0, t, trk[t], cluster)
         else:
-            cands[slot] = Cand(CT_PHOTON, cluster.pt, cluster.eta, cluster.phi, 0, 1, slot)
+            cands[slot] = make_cand(CT_PHOTON, pt, 0, slot, cluster)
 
-    # remaining home tracks and hadronic clusters
+    # remaining tracks and hadronic clusters
     pickers = {}
-    for t in home_tracks:
+    for t in every_track:
         if t in mu_claims or t in em_claims:
             continue
-        trk = tracks[t]
-        cands[t] = Cand(CT_CHARGED, trk.pt, trk.eta, trk.phi, trk.z0, 1, t)
-        h, _ = best_match(trk, region.had, range(len(region.had)), cfg.cone_had)
+        cands[t] = make_cand(CT_CHARGED, tracks[t].pt, tracks[t].z0, t, trk[t])
+        h, _ = best_match(tracks[t], region.had, range(len(region.had)), cfg.cone_had)
         if h is not None:
             pickers.setdefault(h, []).append(t)
-    for h, cluster in enumerate(region.had):
+    for h, cluster in enumerate(had):
         slot = had_base + h
+        pt = cluster[0].pt
         if h in pickers:
-            excess = cluster.pt - sum(tracks[t].pt for t in pickers[h])
-            if excess > threshold(cfg.res_had, cluster.pt, cluster.eta):
-                cands[slot] = Cand(CT_NEUTRAL, excess, cluster.eta, cluster.phi, 0, 1, slot)
+            excess = pt - sum(tracks[t].pt for t in pickers[h])
+            if excess > threshold(cfg.res_had, pt, cluster[0].eta):
+                cands[slot] = make_cand(CT_NEUTRAL, excess, 0, slot, cluster)
             else:
-                cands[min(pickers[h])].nobj = 2
+                absorb(cands[min(pickers[h])], cluster)
         else:
-            cands[slot] = Cand(CT_NEUTRAL, cluster.pt, cluster.eta, cluster.phi, 0, 1, slot)
-
-    # halo tracks
-    for t, trk in enumerate(tracks):
-        if not region.home[t]:
-            cands[t] = Cand(CT_CHARGED, trk.pt, trk.eta, trk.phi, trk.z0, 0, t, halo=True)
+            cands[slot] = make_cand(CT_NEUTRAL, pt, 0, slot, cluster)
     return cands
 
 
@@ -525,7 +556,8 @@ def puppi_region(cands, vertex_z0, cfg, region_index, build, trace=None):
     for c in charged:
         if abs(c.z0 - vertex_z0) > cfg.dz_cut:
             c.removed = True
-            pileup += c.nobj
+            if not c.halo:
+                pileup += c.nobj
     compatible = [c for c in charged if not c.removed]
     bounds = cfg.regions[region_index]
     for n in cands.values():
@@ -538,7 +570,8 @@ def puppi_region(cands, vertex_z0, cfg, region_index, build, trace=None):
             trace.append((region_index, n.slot, n.pt, a, w, weighted))
         if weighted == 0 or weighted < cfg.min_wpt:
             n.removed = True
-            pileup += n.nobj
+            if not n.halo:
+                pileup += n.nobj
         else:
             n.pt = weighted
     return pileup
@@ -563,6 +596,11 @@ def sort_event(region_cands, build):
     return kept[:N_OUT], region_trunc, sector_trunc
 
 
+def boundary_counts(region_cands):
+    """Objects linked across a boundary per region: the home objects carried by halo candidates."""
+    return [sum(c.nobj for c in cands.values() if c.halo) for cands in region_cands]
+
+
 # Output frame
 
 def candidate_word(region_index, cand):
@@ -573,7 +611,9 @@ def candidate_word(region_index, cand):
 def frame(output, tag, counts, build):
     words = [candidate_word(r, c) for r, c in output]
     words += [0] * (N_OUT - len(words))
+    # Callers that build their own counts (the sorter bench) may leave out the boundary count
     lost = sum(counts[k] for k in ("drops", "outside", "regz_trunc", "pileup", "region_trunc", "sector_trunc"))
+    lost += counts.get("boundary", 0)
     if lost > 1023:
         raise ModelAmbiguity("lost count %d does not fit the trailer" % lost)
     flags = 0
@@ -602,12 +642,113 @@ def evaluate(link_objects, cfg, build, trace=None):
         pileup += puppi_region(cands, vz, cfg, r, build, trace)
         region_cands.append(cands)
     output, region_trunc, sector_trunc = sort_event(region_cands, build)
+    boundary = boundary_counts(region_cands)
     counts = {
         "outside": outside, "pileup": pileup, "regz": regz, "region": region_trunc, "sector": sector_trunc,
         "regz_trunc": sum(regz), "region_trunc": sum(region_trunc), "sector_trunc": sum(sector_trunc),
-        "vertex": vz,
+        "boundary": sum(boundary), "boundary_regions": boundary, "vertex": vz,
     }
+    check_identity(objects, cfg, build, regions, region_cands, output, counts)
     return output, counts
+
+
+class BalanceError(AssertionError):
+    """An accepted object is lost, counted twice, or credited to a region other than its home."""
+
+
+def check_identity(objects, cfg, build, regions, region_cands, output, counts):
+    """Follows every accepted object by link and index to exactly one output candidate of its home region or
+    exactly one cause, and checks the counts against those fates."""
+    n_regions = build.n_regions
+    home_of = {}
+    fates = {}
+    for obj in objects:
+        key = (obj.link, obj.index)
+        if key in home_of:
+            raise BalanceError("object %s appears twice" % (key,))
+        home_of[key] = home_region(obj, cfg, n_regions)
+        fates[key] = [] if home_of[key] is not None else [("outside", None)]
+
+    output_region = {id(c): r for r, c in output}
+    for r, region in enumerate(regions):
+        # kept entries and their flags
+        kept = {}
+        for kind in ("trk", "had", "em", "mu"):
+            for obj, home in zip(region.entries(kind), region.home_flags(kind)):
+                key = (obj.link, obj.index)
+                if key in kept:
+                    raise BalanceError("region %d keeps object %s twice" % (r, key))
+                if home != (home_of[key] == r):
+                    raise BalanceError("region %d flags object %s home=%s, its home is %s" % (r, key, home,
+                                                                                             home_of[key]))
+                kept[key] = home
+        for key, home in home_of.items():
+            if home == r and key not in kept:
+                fates[key].append(("regz", r))
+
+        # region sort, redone here so the truncation causes are told apart
+        live = [c for c in region_cands[r].values() if not c.halo and not c.removed]
+        live.sort(key=lambda c: (-c.pt, c.slot))
+        region_kept = {id(c) for c in live[:N_REGION_CANDS]}
+
+        carried = dict.fromkeys(kept, 0)
+        for slot, cand in region_cands[r].items():
+            members = cand.members
+            if cand.slot != slot or not members:
+                raise BalanceError("region %d slot %d holds %r without members" % (r, slot, cand))
+            if cand.halo != (not members[0][2]):
+                raise BalanceError("region %d slot %d: halo flag disagrees with its position object" % (r, slot))
+            if cand.nobj != sum(1 for _, _, home in members if home):
+                raise BalanceError("region %d slot %d: object count %d for members %s" % (r, slot, cand.nobj,
+                                                                                      members))
+            for link, index, home in members:
+                key = (link, index)
+                if kept.get(key) != home:
+                    raise BalanceError("region %d slot %d carries %s, which the region does not hold so" %
+                                       (r, slot, key))
+                carried[key] += 1
+                if not home:
+                    continue
+                if cand.halo:
+                    fate = "boundary"
+                elif cand.removed:
+                    fate = "pileup"
+                elif id(cand) in output_region:
+                    if output_region[id(cand)] != r:
+                        raise BalanceError("candidate of region %d is output as region %d" %
+                                           (r, output_region[id(cand)]))
+                    fate = "out"
+                elif id(cand) in region_kept:
+                    fate = "sector"
+                else:
+                    fate = "region"
+                fates[key].append((fate, r))
+        for key, times in carried.items():
+            if times != 1:
+                raise BalanceError("region %d: kept object %s is carried by %d candidates" % (r, key, times))
+
+    tally = {}
+    for key, found in fates.items():
+        if len(found) != 1:
+            raise BalanceError("object %s (home %s) has %d fates: %s" % (key, home_of[key], len(found), found))
+        tally[found[0]] = tally.get(found[0], 0) + 1
+    if tally.get(("outside", None), 0) != counts["outside"]:
+        raise BalanceError("outside count %d, objects without a home %d" % (counts["outside"],
+                                                                         tally.get(("outside", None), 0)))
+    pileup = 0
+    for r in range(n_regions):
+        for fate, key in (("regz", "regz"), ("region", "region"), ("sector", "sector"),
+                          ("boundary", "boundary_regions")):
+            if tally.get((fate, r), 0) != counts[key][r]:
+                raise BalanceError("region %d: %s count %d, objects with that fate %d" % (
+                    r, fate, counts[key][r], tally.get((fate, r), 0)))
+        pileup += tally.get(("pileup", r), 0)
+    if pileup != counts["pileup"]:
+        raise BalanceError("pile-up count %d, objects removed %d" % (counts["pileup"], pileup))
+    out = sum(c.nobj for _, c in output)
+    if out != sum(tally.get(("out", r), 0) for r in range(n_regions)):
+        raise BalanceError("output candidates represent %d objects, %d traced" % (out, sum(
+            tally.get(("out", r), 0) for r in range(n_regions))))
 
 
 # Stimulus replay

@@ -135,5 +135,193 @@ class Linking(unittest.TestCase):
         self.assertEqual(m.vertex([m.Obj(7, 0, 0, 100, 1, 0, 0)], DEFAULT), 0)
 
 
+def event_objects(*objects):
+    """Link object lists from (link, pt, eta, phi, z0) tuples, numbered per link in the order given."""
+    links = [[] for _ in range(m.N_LINKS)]
+    for link, pt, eta, phi, z0 in objects:
+        links[link].append(m.Obj(pt, eta, phi, z0, 5, link, len(links[link])))
+    return links
+
+
+def words_of(link_objects, cfg=DEFAULT):
+    output, counts = m.evaluate(link_objects, cfg, BUILD)
+    return [(r, c.ctype, c.pt, c.eta, c.phi, c.z0, c.nobj) for r, c in output], counts
+
+
+# Default regions of six: region 0 has phi 0 to 169 and region 1 phi 170 to 340, eta -256 to 255, halo 40.
+
+class Regions(unittest.TestCase):
+    def test_default_halo(self):
+        self.assertEqual(m.default_words(6)[0], 40 | (40 << 8))
+        self.assertEqual((DEFAULT.halo_eta, DEFAULT.halo_phi), (40, 40))
+
+    def test_every_type_enters_halo(self):
+        # a cluster and a muon at phi 165 are home in region 0 and halo in region 1 (165 >= 130)
+        objects = m.canonical(event_objects((2, 30, 0, 165, 0), (3, 30, 0, 165, 0), (4, 30, 0, 165, 0)))
+        regions, outside, regz = m.regionize(objects, DEFAULT, BUILD)
+        self.assertEqual((outside, regz), (0, [0] * 6))
+        for kind in ("had", "em", "mu"):
+            self.assertEqual(regions[0].home_flags(kind), [True])
+            self.assertEqual(regions[1].home_flags(kind), [False])
+            self.assertEqual(regions[5].entries(kind), [])
+
+    def test_phi_wrap(self):
+        # phi 1020 is home in region 5 and halo in region 0 across the wrap: (1020 - 0 + 40) mod 1024 = 36 <= 249
+        objects = m.canonical(event_objects((3, 30, 0, 1020, 0)))
+        regions, _, _ = m.regionize(objects, DEFAULT, BUILD)
+        self.assertEqual(regions[5].home_flags("em"), [True])
+        self.assertEqual(regions[0].home_flags("em"), [False])
+
+    def test_outside_object_enters_halo(self):
+        # eta 270 is above every core (255) but inside the extended regions (295); phi 100 is only near region 0
+        objects = m.canonical(event_objects((3, 30, 270, 100, 0)))
+        regions, outside, regz = m.regionize(objects, DEFAULT, BUILD)
+        self.assertEqual((outside, regz), (1, [0] * 6))
+        self.assertEqual(regions[0].home_flags("em"), [False])
+        self.assertEqual(sum(len(r.em) for r in regions), 1)
+
+    def test_home_ranks_ahead_of_halo(self):
+        # 13 EM clusters of pT 100 home in region 0 at phi 150 to 162, one home EM cluster of pT 10 in region 1
+        spec = [(3, 100, 0, 150 + i, 0) for i in range(13)] + [(3, 10, 0, 250, 0)]
+        regions, _, regz = m.regionize(m.canonical(event_objects(*spec)), DEFAULT, BUILD)
+        # region 0 keeps 12 and truncates the last in canonical order, index 12
+        self.assertEqual(regz, [1, 0, 0, 0, 0, 0])
+        self.assertEqual([o.index for o in regions[0].em], list(range(12)))
+        # region 1 keeps its home cluster first, then 11 halo clusters, and counts nothing
+        self.assertEqual([(o.pt, o.index) for o in regions[1].em[:2]], [(10, 13), (100, 0)])
+        self.assertEqual(regions[1].home_flags("em"), [True] + [False] * 11)
+
+
+class Boundary(unittest.TestCase):
+    def test_absorbed_across_phi(self):
+        # track (100, eta 10, phi 165) home in region 0, hadronic cluster (110, eta 12, phi 175) home in region 1.
+        # dR2 = 4 + 100 = 104; threshold of 110 is 32 + 16 = 48; excess 10 is absorbed in both regions.
+        # The vertex of the one track is bin 32, window 30, z0 = 480 + 24 - 512 = -8, so the track is compatible.
+        words, counts = words_of(event_objects((0, 100, 10, 165, 0), (2, 110, 12, 175, 0)))
+        # region 0 outputs the charged hadron, the halo cluster is not counted there
+        self.assertEqual(words, [(0, m.CT_CHARGED, 100, 10, 165, 0, 1)])
+        # region 1 holds a halo charged hadron carrying its home cluster
+        self.assertEqual((counts["boundary"], counts["boundary_regions"]), (1, [0, 1, 0, 0, 0, 0]))
+        self.assertEqual(counts["pileup"] + counts["regz_trunc"] + counts["outside"], 0)
+
+    def test_absorbed_inside(self):
+        words, counts = words_of(event_objects((0, 100, 10, 85, 0), (2, 110, 12, 95, 0)))
+        self.assertEqual(words, [(0, m.CT_CHARGED, 100, 10, 85, 0, 2)])
+        self.assertEqual(counts["boundary"], 0)
+
+    def test_neutral_excess_across_phi(self):
+        # cluster pT 300: threshold 128 + 16 = 144, excess 200 gives a neutral hadron in region 1.
+        # alpha from the halo track: norm(100) = (800, -3), norm(640000) = (625, 10), norm(104) = (832, -3),
+        # RECIP[40] = 627, term = 391875 << 4 = 6270000, L = 22, k2 = 63, LOG2[63] = 2381,
+        # l2 = 26957, alpha = 4671, diff 575, x = 287, idx 17, w = 55, pT = 11000 >> 8 = 42.
+        words, counts = words_of(event_objects((0, 100, 10, 165, 0), (2, 300, 12, 175, 0)))
+        self.assertEqual(words, [(0, m.CT_CHARGED, 100, 10, 165, 0, 1), (1, m.CT_NEUTRAL, 42, 12, 175, 0, 1)])
+        # region 0 drops its halo neutral, which carries no home object
+        self.assertEqual(counts["boundary"], 0)
+
+    def test_electron_across_phi(self):
+        # EM cluster (60, 0, 165) home in region 0, track (55, 0, 172) home in region 1, dR2 49.
+        # threshold of 60 is 8 + 8 = 16, excess 5: an electron at the track, output by region 1.
+        words, counts = words_of(event_objects((0, 55, 0, 172, 0), (3, 60, 0, 165, 0)))
+        self.assertEqual(words, [(1, m.CT_ELECTRON, 55, 0, 172, 0, 1)])
+        self.assertEqual(counts["boundary_regions"], [1, 0, 0, 0, 0, 0])
+
+    def test_muon_across_wrap(self):
+        # muon (30, 0, 1020) home in region 5, track (40, 0, 3) home in region 0, dPhi 7, dR2 49
+        words, counts = words_of(event_objects((0, 40, 0, 3, 0), (4, 30, 0, 1020, 0)))
+        self.assertEqual(words, [(0, m.CT_MUON, 40, 0, 3, 0, 1)])
+        self.assertEqual(counts["boundary_regions"], [0, 0, 0, 0, 0, 1])
+
+    def test_tie_prefers_home(self):
+        # track A (50, 0, 160) home in region 0, track B (60, 0, 172) home in region 1, EM cluster (52, 0, 166)
+        # home in region 0 at dR2 36 from both. Each region sorts its home track first, so region 0 links the
+        # cluster to A (excess 2, electron of 2 objects) and region 1 to B (excess -8, electron of 1 object,
+        # the cluster being a halo object there). The cluster's energy appears twice, the balance stays exact.
+        words, counts = words_of(event_objects((0, 50, 0, 160, 0), (1, 60, 0, 172, 0), (3, 52, 0, 166, 0)))
+        self.assertEqual(words, [(1, m.CT_ELECTRON, 60, 0, 172, 0, 1), (0, m.CT_ELECTRON, 50, 0, 160, 0, 2)])
+        self.assertEqual(counts["boundary"], 0)
+
+    def test_muon_evicted_next_door(self):
+        # four home muons fill region 1 at phi 250 to 280, so the muon (30, 0, 165) of region 0 has no place
+        # there. Region 1 outputs the track (40, 0, 172) as a charged hadron and region 0 links the muon to the
+        # halo track, a halo candidate carrying one home object.
+        spec = [(4, 50, 0, 250 + 10 * i, 0) for i in range(4)] + [(4, 30, 0, 165, 0), (0, 40, 0, 172, 0)]
+        words, counts = words_of(event_objects(*spec))
+        self.assertEqual(words, [(1, m.CT_MUON, 50, 0, 250 + 10 * i, 0, 1) for i in range(4)] +
+                         [(1, m.CT_CHARGED, 40, 0, 172, 0, 1)])
+        self.assertEqual(counts["boundary_regions"], [1, 0, 0, 0, 0, 0])
+
+    def test_truncated_home_track_held_next_door(self):
+        # 24 tracks of pT 200 fill region 0 at phi 50 to 73, so track (20, 0, 165) is truncated there, and region 1
+        # keeps it as a halo track. It forms an electron with the EM cluster (22, 0, 172) of region 1
+        # (threshold 4 + 8 = 12, excess 2), a halo candidate carrying the cluster.
+        spec = [(0, 200, 0, 50 + i, 0) for i in range(24)] + [(1, 20, 0, 165, 0), (3, 22, 0, 172, 0)]
+        words, counts = words_of(event_objects(*spec))
+        self.assertEqual(len(words), 24)
+        self.assertEqual((counts["regz"], counts["boundary_regions"]), ([1, 0, 0, 0, 0, 0], [0, 1, 0, 0, 0, 0]))
+
+    def test_outside_track_links_home_cluster(self):
+        # track (50, 270, 100) is outside the sector and a halo track of region 0, EM cluster (51, 255, 100) is
+        # home there. dR2 225 <= 256 and threshold of 51 at eta bin 1 is 8 + 8 + 2 = 18, so an electron at the
+        # track: a halo candidate carrying the cluster.
+        words, counts = words_of(event_objects((0, 50, 270, 100, 0), (3, 51, 255, 100, 0)))
+        self.assertEqual(words, [])
+        self.assertEqual((counts["outside"], counts["boundary"]), (1, 1))
+
+    def test_removed_by_z0_cut(self):
+        # vertex from three tracks at z0 0 in region 3 (vertex z0 -8); track (100, 10, 165) at z0 300 is removed in
+        # region 0 as pile-up, and its halo copy in region 1 with the absorbed cluster is counted as a boundary
+        spec = [(0, 50, 0, 600 + 20 * i, 0) for i in range(3)] + [(1, 100, 10, 165, 300), (2, 110, 12, 175, 0)]
+        words, counts = words_of(event_objects(*spec))
+        self.assertEqual([w[4] for w in words], [600, 620, 640])
+        self.assertEqual((counts["vertex"], counts["pileup"], counts["boundary"]), (-8, 1, 1))
+
+    def test_lost_count_and_counter(self):
+        counts = {"drops": 1, "outside": 2, "regz_trunc": 3, "pileup": 4, "region_trunc": 5, "sector_trunc": 6,
+                  "boundary": 7, "regz": [0] * 6, "region": [0] * 6, "sector": [0] * 6}
+        tag = {"event_id": 0, "bx": 0, "epoch": 0, "flags": [(False, False, False)] * 5, "timing_err": False,
+               "learned": False}
+        words = m.frame([], tag, counts, BUILD)
+        self.assertEqual((words[64] >> 52) & 0x3FF, 28)
+        self.assertEqual(m.EVENT_COUNTERS[0x07C], "boundary")
+
+
+class Identity(unittest.TestCase):
+    def setUp(self):
+        self.links = event_objects((0, 100, 10, 165, 0), (2, 110, 12, 175, 0))
+        self.objects = m.canonical(self.links)
+        self.regions, outside, regz = m.regionize(self.objects, DEFAULT, BUILD)
+        self.cands = [m.link_region(region, DEFAULT, BUILD) for region in self.regions]
+        for r, cands in enumerate(self.cands):
+            m.puppi_region(cands, -8, DEFAULT, r, BUILD)
+        self.output, region_trunc, sector_trunc = m.sort_event(self.cands, BUILD)
+        self.counts = {"outside": outside, "regz": regz, "region": region_trunc, "sector": sector_trunc,
+                       "pileup": 0, "boundary_regions": m.boundary_counts(self.cands)}
+
+    def check(self):
+        m.check_identity(self.objects, DEFAULT, BUILD, self.regions, self.cands, self.output, self.counts)
+
+    def test_consistent(self):
+        self.check()
+
+    def test_home_cluster_credited_twice(self):
+        # region 0 claiming the absorbed cluster as its own object
+        cand = self.cands[0][0]
+        cand.members = (cand.members[0], (2, 0, True))
+        cand.nobj = 2
+        with self.assertRaises(m.BalanceError):
+            self.check()
+
+    def test_count_off_by_one(self):
+        self.counts["boundary_regions"] = [0] * 6
+        with self.assertRaises(m.BalanceError):
+            self.check()
+
+    def test_object_dropped_from_candidates(self):
+        del self.cands[1][0]
+        with self.assertRaises(m.BalanceError):
+            self.check()
+
+
 if __name__ == "__main__":
     unittest.main()
