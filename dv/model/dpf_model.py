@@ -648,7 +648,7 @@ def evaluate(link_objects, cfg, build, trace=None):
         "regz_trunc": sum(regz), "region_trunc": sum(region_trunc), "sector_trunc": sum(sector_trunc),
         "boundary": sum(boundary), "boundary_regions": boundary, "vertex": vz,
     }
-    check_identity(objects, cfg, build, regions, region_cands, output, counts)
+    counts["fates"] = check_identity(objects, cfg, build, regions, region_cands, output, counts)
     return output, counts
 
 
@@ -658,7 +658,8 @@ class BalanceError(AssertionError):
 
 def check_identity(objects, cfg, build, regions, region_cands, output, counts):
     """Follows every accepted object by link and index to exactly one output candidate of its home region or
-    exactly one cause, and checks the counts against those fates."""
+    exactly one cause, and checks the counts against those fates. Returns the fate of each object as
+    {(link, index): (cause, region)}, the cause being "out" for an output candidate."""
     n_regions = build.n_regions
     home_of = {}
     fates = {}
@@ -749,6 +750,7 @@ def check_identity(objects, cfg, build, regions, region_cands, output, counts):
     if out != sum(tally.get(("out", r), 0) for r in range(n_regions)):
         raise BalanceError("output candidates represent %d objects, %d traced" % (out, sum(
             tally.get(("out", r), 0) for r in range(n_regions))))
+    return {key: found[0] for key, found in fates.items()}
 
 
 # Stimulus replay

@@ -24,6 +24,7 @@ class Scenario:
         self.apb_cycles = set()
         self.shadow = m.default_words(build.n_regions)
         self.last_activity = 0
+        self.configs = {}
 
     # schedule
 
@@ -193,9 +194,18 @@ class Scenario:
             mu.append(self.obj(r.randint(10, 400), eta, phi))
         return [tracks[0::2][:64], tracks[1::2][:64], had[:64], em[:64], mu[:64]]
 
+    def expect_config(self, k, words):
+        """The event of slot k must be evaluated under exactly this configuration."""
+        self.configs[self.slot_start(k)] = tuple(m.Config(words).words)
+
     def run(self, out_dir, name):
         model = m.Model(self.stim)
         model.run()
+        for event in model.events:
+            if event.start in self.configs:
+                seen = [tuple(m.Config(words).words) for _, words in event.options]
+                if seen != [self.configs[event.start]]:
+                    raise AssertionError("slot at %d runs under another configuration than planned" % event.start)
         os.makedirs(out_dir, exist_ok=True)
         with open(os.path.join(out_dir, name + ".stim"), "w") as handle:
             handle.write("\n".join(self.stim.lines()) + "\n")
@@ -478,7 +488,7 @@ def link_errors(sc):
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
     cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x4, strb=0x1).cycle + 2
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
-    cycle = sc.read(cycle, 0x07C).cycle + 2
+    cycle = sc.read(cycle, 0x080).cycle + 2
     sc.read_counters(cycle + 20)
     sc.finish()
 
@@ -689,9 +699,9 @@ def commit_races(sc):
     # writes that are always refused
     cycle = done + 100
     for addr in (m.REG_ID, m.REG_STATUS, m.REG_LAST_CRC, m.REG_CNT_EVENTS, m.LIVE_BASE, m.LIVE_BASE + 0x3FC,
-                 0x01C, 0x3FC, 0x030):
+                 0x01C, 0x3FC, 0x030, m.REG_CNT_BOUNDARY):
         cycle = sc.write(cycle, addr, 0xFFFFFFFF).cycle + 2
-    for addr in (0x01C, 0x07C, 0x100, m.REG_CTRL, m.REG_IRQ_MASK):
+    for addr in (0x01C, 0x080, 0x100, m.REG_CTRL, m.REG_IRQ_MASK):
         cycle = sc.read(cycle, addr).cycle + 2
     cycle = sc.shadow_write(cycle, 18, 0x12345678, strb=0x5).cycle + 2
     cycle = sc.read(cycle, m.SHADOW_BASE + 4 * 18).cycle + 2
@@ -707,7 +717,7 @@ def commit_races(sc):
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
     cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x3, strb=0x1).cycle + 2
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
-    cycle = sc.read(cycle, 0x07C).cycle + 2
+    cycle = sc.read(cycle, 0x080).cycle + 2
 
     # region 0 reaching down to eta -512
     n = sc.build.n_regions
@@ -812,6 +822,379 @@ def saturation(sc):
     sc.finish()
 
 
+# Boundary particles
+
+class Edge:
+    """Boundary between region a (u < 0) and region b (u >= 0); v runs along it."""
+
+    def __init__(self, name, a, b, axis, at):
+        self.name = name
+        self.a = a
+        self.b = b
+        self.axis = axis
+        self.at = at
+
+    def pos(self, u, v):
+        if self.axis == "phi":
+            return v, (self.at + u) % 1024
+        return self.at + u, v % 1024
+
+
+def phi_edges(build):
+    """Region boundaries of the default layout, the phi wrap last."""
+    n = build.n_regions
+    edges = [Edge("phi%d" % j, j - 1, j, "phi", 1024 * j // n) for j in range(1, n)]
+    edges.append(Edge("wrap", n - 1, 0, "phi", 0))
+    return edges
+
+
+def region_centre(build, r):
+    n = build.n_regions
+    return (1024 * r // n + 1024 * (r + 1) // n - 1) // 2
+
+
+def eta_split(build):
+    """Region 0 takes eta below 0 and region 1 eta from 0 over the phi range of both default regions."""
+    hi = 1024 * 2 // build.n_regions - 1
+    words = [(16, (-256 & 0x3FF) | ((-1 & 0x3FF) << 16)), (17, hi << 16),
+             (20, 255 << 16), (21, hi << 16)]
+    return words, Edge("eta", 0, 1, "eta", 0), hi
+
+
+def link_lists(spec):
+    """Link object lists from (link, pt, eta, phi, z0) tuples, numbered per link in the order given."""
+    links = [[] for _ in range(m.N_LINKS)]
+    for link, pt, eta, phi, z0 in spec:
+        word = m.encode(pt, eta, phi % 1024, z0, 5)
+        links[link].append(m.decode(word, link, len(links[link])))
+    return links
+
+
+def send_spec(sc, k, spec, event_id):
+    words = [[] for _ in range(m.N_LINKS)]
+    for link, pt, eta, phi, z0 in spec:
+        words[link].append(sc.obj(pt, eta, phi, z0, 5))
+    sc.send_event(k, words, event_id)
+
+
+def model_of(spec, cfg, build):
+    return m.evaluate(link_lists(spec), cfg, build)
+
+
+def identity(spec, position):
+    """(link, index) of the entry at position in spec."""
+    link = spec[position][0]
+    return link, sum(1 for entry in spec[:position] if entry[0] == link)
+
+
+# pT of track and partner, partner link and the candidate types the particle gives inside one region
+PARTICLES = {
+    "absorbed": (100, 110, 2, [m.CT_CHARGED]),
+    "neutral": (600, 1000, 2, [m.CT_CHARGED, m.CT_NEUTRAL]),
+    "electron": (60, 64, 3, [m.CT_ELECTRON]),
+    "photon": (300, 700, 3, [m.CT_CHARGED, m.CT_PHOTON]),
+    "muon": (80, 60, 4, [m.CT_MUON]),
+}
+
+# Separations (across, along) inside cone_had, cone_em and cone_mu, the largest at the cone itself
+SEPARATIONS = {
+    2: [(1, 0), (9, 5), (24, -20), (39, 6), (40, 0)],
+    3: [(1, 0), (7, 4), (12, -10), (16, 0)],
+    4: [(1, 0), (9, -6), (15, 13), (20, 0)],
+}
+
+
+def particle_view(output, d_eta=0, d_phi=0):
+    return sorted((c.ctype, c.pt, c.z0, c.eta - d_eta, (c.phi - d_phi) % 1024) for _, c in output)
+
+
+def scan_particles(edges, v_values, z0_values):
+    """Placements of every particle kind across the edges in turn, both ways round."""
+    placements = []
+    for kind, (trk_pt, partner_pt, link, _) in sorted(PARTICLES.items()):
+        for across, along in SEPARATIONS[link]:
+            for inner in sorted({0, across // 2, across - 1}):
+                for track_first in (True, False):
+                    edge = edges[len(placements) % len(edges)]
+                    v = v_values[len(placements) % len(v_values)]
+                    z0 = z0_values[len(placements) % len(z0_values)]
+                    first = (-1 - inner, v)
+                    second = (-1 - inner + across, v + along)
+                    trk_at, partner_at = (first, second) if track_first else (second, first)
+                    eta_t, phi_t = edge.pos(*trk_at)
+                    eta_p, phi_p = edge.pos(*partner_at)
+                    spec = [(0, trk_pt, eta_t, phi_t, z0), (link, partner_pt, eta_p, phi_p, 0)]
+                    placements.append((edge, kind, spec))
+    return placements
+
+
+def check_scan(kind, spec, edge, cfg, build, reference_phi):
+    """Asserts that the particle across the edge gives the candidates and summed pT it gives inside one
+    region."""
+    homes = [m.home_region(m.decode(m.encode(pt, eta, phi % 1024, z0), link, 0), cfg, build.n_regions)
+             for link, pt, eta, phi, z0 in spec]
+    if sorted(homes) != sorted([edge.a, edge.b]):
+        raise AssertionError("%s on %s does not straddle regions %d and %d: %s" % (kind, edge.name, edge.a,
+                                                                                   edge.b, spec))
+    mid_phi = spec[0][3] + m.sext(spec[1][3] - spec[0][3], 10) // 2
+    shift = reference_phi - mid_phi
+    inside = [(link, pt, eta, phi + shift, z0) for link, pt, eta, phi, z0 in spec]
+    inside_homes = {m.home_region(m.decode(m.encode(pt, eta, phi % 1024, z0), link, 0), cfg, build.n_regions)
+                    for link, pt, eta, phi, z0 in inside}
+    if len(inside_homes) != 1 or None in inside_homes:
+        raise AssertionError("reference of %s is not inside one region: %s" % (kind, inside))
+
+    across, counts = model_of(spec, cfg, build)
+    reference, _ = model_of(inside, cfg, build)
+    if sorted(c.ctype for _, c in reference) != sorted(PARTICLES[kind][3]):
+        raise AssertionError("%s inside one region gives %s" % (kind, [c for _, c in reference]))
+    if particle_view(across) != particle_view(reference, 0, shift):
+        raise AssertionError("%s across %s: %s, inside: %s" % (kind, edge.name, [c for _, c in across],
+                                                               [c for _, c in reference]))
+    if sum(c.pt for _, c in across) != sum(c.pt for _, c in reference):
+        raise AssertionError("%s across %s: summed pT differs" % (kind, edge.name))
+    return counts
+
+
+def boundary_scan(sc):
+    sc.start()
+    build = sc.build
+    n = build.n_regions
+    cfg = m.Config(sc.shadow)
+    etas = [-200, -90, 0, 120, 210]
+    z0s = [0, 100, -200]
+    k = 0
+
+    # every particle across the boundaries of the default layout in turn, then across the phi wrap
+    edges = phi_edges(build)
+    placements = scan_particles(edges[:-1], etas, z0s) + scan_particles(edges[-1:], etas, z0s)
+    boundaries = 0
+    for edge, kind, spec in placements:
+        reference = region_centre(build, (edge.b + 1) % n)
+        counts = check_scan(kind, spec, edge, cfg, build, reference)
+        boundaries += counts["boundary"]
+        send_spec(sc, k, spec, 0x1100 + k)
+        sc.expect_config(k, sc.shadow)
+        k += 1
+    if boundaries == 0:
+        raise AssertionError("no object was linked across a boundary")
+    sc.read_counters(sc.slot_start(k) + 20)
+
+    # an eta boundary from a commit, then the same scan across it
+    words, edge, hi = eta_split(build)
+    commit_cycle = sc.commit(sc.slot_start(k + 2), words)
+    k = sc.slot_of(sc.commit_done(commit_cycle)) + 2
+    cfg = m.Config(sc.shadow)
+    for _, kind, spec in scan_particles([edge], [hi // 2 - 20, hi // 2, hi // 2 + 25], z0s):
+        check_scan(kind, spec, edge, cfg, build, region_centre(build, 3))
+        send_spec(sc, k, spec, 0x1100 + k)
+        sc.expect_config(k, sc.shadow)
+        k += 1
+    sc.read_counters(sc.slot_start(k) + 20)
+    sc.finish()
+
+
+def boundary_cases(sc):
+    sc.start()
+    build = sc.build
+    n = build.n_regions
+    cfg = m.Config(sc.shadow)
+    edges = phi_edges(build)
+    cases = []
+
+    def case(name, spec, fates):
+        cases.append((name, spec, fates))
+
+    for i, edge in enumerate(edges):
+        a, b = edge.a, edge.b
+        v = [-150, 40, 190][i % 3]
+        deep_a = [(0, 300, -240 + 480 * t // build.n_trk, region_centre(build, a) + 3 * (t % 2), 0)
+                  for t in range(build.n_trk)]
+
+        # a track on the boundary links its home cluster in region a and its home cluster in region b
+        for pt in (110, 400):
+            d = 5 + 7 * (i % 4)
+            spec = [(0, 100, *edge.pos(-1, v), 0), (2, pt, *edge.pos(-1 - d, v), 0),
+                    (2, pt, *edge.pos(-1 + d, v), 0)]
+            fates = [(0, ("out", a))]
+            if pt == 110:
+                fates += [(1, ("out", a)), (2, ("boundary", b))]
+            case("split_link", spec, fates)
+
+        # four home muons fill region b, so the muon of region a has no place there
+        spec = [(4, 20, -200 + 40 * j, region_centre(build, b), 0) for j in range(4)]
+        spec += [(4, 30, *edge.pos(-3, v), 0), (1, 40, *edge.pos(2, v + 1), 0)]
+        case("muon_evicted", spec, [(4, ("boundary", a)), (5, ("out", b))])
+
+        # a track truncated in region a is a halo track of region b and carries b's EM cluster
+        spec = deep_a[:build.n_trk] + [(1, 20, *edge.pos(-2, v), 0), (3, 22, *edge.pos(3, v), 0)]
+        case("truncated_home", spec, [(build.n_trk, ("regz", a)), (build.n_trk + 1, ("boundary", b))])
+
+        # a track outside the sector, in the halo of both regions, with a home cluster in either
+        for eta_track, eta_cluster in ((262, 250), (-266, -254)):
+            spec = [(0, 50, eta_track, edge.pos(-1, 0)[1], 0), (3, 51, eta_cluster, edge.pos(-2, 0)[1], 0)]
+            case("outside_em", spec, [(0, ("outside", None)), (1, ("boundary", a))])
+            spec = [(0, 100, eta_track, edge.pos(0, 0)[1], 0), (2, 105, eta_cluster, edge.pos(4, 0)[1], 0)]
+            case("outside_had", spec, [(0, ("outside", None)), (1, ("boundary", b))])
+
+        # the track of a boundary pair is removed by the z0 cut in its home region
+        vertex = [(1, 60, -100 + 50 * j, region_centre(build, (b + 1) % n), 0) for j in range(3)]
+        for link, pt in ((2, 110), (3, 60), (4, 60)):
+            spec = vertex + [(0, 100, *edge.pos(-2, v), 300), (link, pt, *edge.pos(6, v - 3), 0)]
+            case("z0_cut", spec, [(3, ("pileup", a)), (4, ("boundary", b))])
+            spec = vertex + [(0, 100, *edge.pos(6, v), -300), (link, pt, *edge.pos(-2, v - 3), 0)]
+            case("z0_cut", spec, [(3, ("pileup", b)), (4, ("boundary", a))])
+
+        # the owner of a boundary pair loses the region sort: region a is full of linked particles
+        spec = []
+        for t in range(build.n_trk - 1):
+            eta = -240 + 480 * t // (build.n_trk - 1)
+            phi = region_centre(build, a)
+            spec.append((0, 300, eta, phi, 0))
+            if t < m.N_EM:
+                spec.append((3, 1500, eta + 1, phi + 1, 0))
+            else:
+                spec.append((2, 1500, eta + 2, phi + 3, 0))
+        spec += [(4, 500, -240 + 30 * j, region_centre(build, a) + 30, 0) for j in range(4)]
+        owner = len(spec)
+        spec += [(1, 20, *edge.pos(-2, v), 0), (2, 25, *edge.pos(5, v + 2), 0)]
+        case("region_sort", spec, [(owner, ("region", a)), (owner + 1, ("boundary", b))])
+
+        # the owner loses the sector sort: the other regions are full of hard tracks, and region b leaves a
+        # place for the halo track
+        spec = []
+        share = 100 // (n - 1)
+        for other in range(n):
+            count = {a: 12, b: min(share, build.n_trk - 2)}.get(other, min(share, build.n_trk))
+            for t in range(count):
+                spec.append((t % 2, 200 + t, -240 + 480 * t // count, region_centre(build, other), 0))
+        owner = len(spec)
+        spec += [(1, 20, *edge.pos(-2, v), 0), (2, 25, *edge.pos(5, v + 2), 0)]
+        case("sector_sort", spec, [(owner, ("sector", a)), (owner + 1, ("boundary", b))])
+
+    for k, (name, spec, expected) in enumerate(cases):
+        _, counts = model_of(spec, cfg, build)
+        fates = [(position, counts["fates"][identity(spec, position)]) for position, _ in expected]
+        if fates != expected:
+            raise AssertionError("case %s, slot %d: fates %s, expected %s" % (name, k, fates, expected))
+        send_spec(sc, k, spec, 0x1200 + k)
+        sc.expect_config(k, sc.shadow)
+    sc.read_counters(sc.slot_start(len(cases)) + 20)
+    sc.finish()
+
+
+def halo_capacity(sc):
+    sc.start()
+    build = sc.build
+    n = build.n_regions
+    cfg = m.Config(sc.shadow)
+    limits = {0: build.n_trk, 2: m.N_HAD, 3: m.N_EM, 4: m.N_MU}
+    k = 0
+    for i, edge in enumerate(phi_edges(build)):
+        a, b = edge.a, edge.b
+
+        # a full halo of each type next to a softer home object of region b, which keeps its place
+        for link, limit in sorted(limits.items()):
+            spec = [(link, 200 + j, -200 + 400 * j // (limit + 2), edge.at - 1 - j % 20, 0)
+                    for j in range(limit + 2)]
+            own = len(spec)
+            if link == 0:
+                spec.append((0, 10, 0, edge.at + 25, 0))
+            elif link == 4:
+                spec.append((4, 10, 0, edge.at + 25, 0))
+            else:
+                spec.append((link, 12, 0, edge.at + 25, 0))
+                spec.append((1, 11, 1, edge.at + 26, 0))
+            output, counts = model_of(spec, cfg, build)
+            fate = counts["fates"][identity(spec, own)]
+            if fate[0] == "regz" or counts["regz"][a] != 2 or counts["regz"][b] != 0:
+                raise AssertionError("full halo of link %d on %s: home object %s, regz %s" % (
+                    link, edge.name, fate, counts["regz"]))
+            if fate != ("out", b):
+                raise AssertionError("home object next to a full halo is not output: %s" % (fate,))
+            send_spec(sc, k, spec, 0x1300 + k)
+            sc.expect_config(k, sc.shadow)
+            k += 1
+
+        # more home objects than places in region b, with halo objects of region a around them
+        spec = []
+        extra = 1 + i % 3
+        for link, limit in sorted(limits.items()):
+            for j in range(limit + extra):
+                spec.append((link if link else j % 2, 30 + 7 * j, -220 + 440 * j // (limit + extra),
+                             edge.at + 2 + 11 * j % 30, 0))
+            for j in range(3):
+                spec.append((link if link else 1, 500 + j, -100 + 90 * j, edge.at - 2 - j, 0))
+        output, counts = model_of(spec, cfg, build)
+        expected = [0] * n
+        expected[b] = 4 * extra
+        if counts["regz"] != expected:
+            raise AssertionError("regionizer truncations %s, expected %s on %s" % (counts["regz"], expected,
+                                                                                  edge.name))
+        send_spec(sc, k, spec, 0x1300 + k)
+        sc.expect_config(k, sc.shadow)
+        k += 1
+    sc.read_counters(sc.slot_start(k) + 20)
+    sc.finish()
+
+
+def boundary_random(sc):
+    sc.start()
+    r = sc.rng
+    build = sc.build
+    edges = phi_edges(build)
+    split_words, _, hi = eta_split(build)
+    cones = {2: 40, 3: 16, 4: 20}
+
+    def near_boundary(eta_edge_on):
+        roll = r.random()
+        if roll < 0.15:
+            return r.randint(-300, 300), r.randrange(1024)
+        if roll < 0.3:
+            return r.choice([-256, 255]) + r.randint(-40, 40), r.randrange(1024)
+        if eta_edge_on and roll < 0.5:
+            return r.randint(-40, 39), r.randint(0, hi)
+        edge = r.choice(edges)
+        return r.randint(-250, 250), (edge.at + r.randint(-40, 39)) % 1024
+
+    def event(eta_edge_on):
+        zv = r.randint(-300, 300)
+        spec = []
+        for _ in range(r.choice([8, 20, 40, 90])):
+            eta, phi = near_boundary(eta_edge_on)
+            pile = r.random() < 0.3
+            z0 = r.randint(-480, 480) if pile else zv + r.randint(-6, 6)
+            spec.append((r.randrange(2), r.randint(2, 80) if pile else r.randint(8, 400), eta, phi, z0))
+            if r.random() < 0.6:
+                link = r.choice([2, 2, 3, 3, 4])
+                reach = cones[link]
+                spec.append((link, r.randint(4, 500), eta + r.randint(-reach, reach) * 3 // 4,
+                             phi + r.randint(-reach, reach) * 3 // 4, 0))
+        for _ in range(r.randint(0, 12)):
+            eta, phi = near_boundary(eta_edge_on)
+            spec.append((r.choice([2, 3, 4]), r.randint(4, 400), eta, phi, 0))
+        per_link = [0] * m.N_LINKS
+        kept = []
+        for entry in spec:
+            if per_link[entry[0]] < m.MAX_LINK_OBJ:
+                per_link[entry[0]] += 1
+                kept.append((entry[0], entry[1], max(-512, min(entry[2], 511)), entry[3] % 1024, entry[4]))
+        return kept
+
+    slots = 40
+    for k in range(slots):
+        send_spec(sc, k, event(False), 0x1400 + k)
+    sc.read_counters(sc.slot_start(slots - 4) + 20)
+
+    # the eta-split layout with traffic running through the commit
+    commit_cycle = sc.commit(sc.slot_start(slots - 2), split_words)
+    done = sc.slot_of(sc.commit_done(commit_cycle))
+    for k in range(slots, done + 30):
+        send_spec(sc, k, event(k > done), 0x1400 + k)
+    sc.read_counters(sc.slot_start(done + 26) + 20)
+    sc.finish()
+
+
 SCENARIOS = {
     "full_occupancy": (full_occupancy, 11, "56 back-to-back events with 64 objects on all five links"),
     "pileup": (pileup, 12, "vertex and pile-up tracks, neutrals near region edges and across the phi wrap"),
@@ -829,6 +1212,13 @@ SCENARIOS = {
                                        "pending, a bad CRC with the pipeline full"),
     "resets": (resets, 21, "core and APB resets alone and in each commit phase, accesses right after release"),
     "saturation": (saturation, 22, "every object of full events in region 0, lost count and saturated region field"),
+    "boundary_scan": (boundary_scan, 24, "isolated particles across phi, wrap and eta boundaries both ways round, "
+                                         "each equal to the same particle inside one region"),
+    "boundary_cases": (boundary_cases, 25, "split links, evicted muons, truncated and outside halo tracks, z0 cut and "
+                                           "sort evictions of boundary pairs"),
+    "halo_capacity": (halo_capacity, 26, "full halos next to softer home objects, more home objects than places"),
+    "boundary_random": (boundary_random, 27, "random events with most objects within a halo of a boundary, and an "
+                                             "eta boundary from a commit"),
 }
 
 
@@ -838,7 +1228,7 @@ def main():
     parser.add_argument("--regions", type=int, default=6)
     parser.add_argument("--tracks", type=int, default=24)
     parser.add_argument("--orbit", type=int, default=72)
-    parser.add_argument("--out", default="/work/build/model")
+    parser.add_argument("--out", default="build/model")
     args = parser.parse_args()
     build = m.Build(args.regions, args.tracks, args.orbit)
     names = sorted(SCENARIOS) if args.test == "all" else [args.test]
