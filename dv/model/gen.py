@@ -1045,6 +1045,11 @@ def boundary_cases(sc):
             spec = vertex + [(0, 100, *edge.pos(6, v), -300), (link, pt, *edge.pos(-2, v - 3), 0)]
             case("z0_cut", spec, [(3, ("pileup", b)), (4, ("boundary", a))])
 
+        # A track of region a beyond the halo of b is inside cone_pu of b's neutral hadron. Region b does not
+        # hold it, so the neutral's weight differs from the same particle inside one region.
+        spec = [(0, 100, *edge.pos(-2, v), 0), (2, 400, *edge.pos(2, v), 0), (1, 500, *edge.pos(-52, v), 0)]
+        case("pileup_cone", spec, [(0, ("out", a)), (1, ("out", b)), (2, ("out", a))])
+
         # the owner of a boundary pair loses the region sort: region a is full of linked particles
         spec = []
         for t in range(build.n_trk - 1):
