@@ -956,39 +956,53 @@ def check_scan(kind, spec, edge, cfg, build, reference_phi):
     return counts
 
 
+def send_scan_pair(sc, k, first, second, cfg):
+    """Two particles far apart in one event; each must give what it gives alone."""
+    spec = first + second
+    combined, _ = model_of(spec, cfg, sc.build)
+    alone = model_of(first, cfg, sc.build)[0] + model_of(second, cfg, sc.build)[0]
+    view = sorted((r, c.ctype, c.pt, c.eta, c.phi, c.z0, c.nobj) for r, c in combined)
+    if view != sorted((r, c.ctype, c.pt, c.eta, c.phi, c.z0, c.nobj) for r, c in alone):
+        raise AssertionError("particles of slot %d are not isolated from each other" % k)
+    send_spec(sc, k, spec, 0x1100 + k)
+    sc.expect_config(k, sc.shadow)
+
+
 def boundary_scan(sc):
     sc.start()
     build = sc.build
     n = build.n_regions
     cfg = m.Config(sc.shadow)
-    etas = [-200, -90, 0, 120, 210]
     z0s = [0, 100, -200]
-    k = 0
 
-    # every particle across the boundaries of the default layout in turn, then across the phi wrap
+    # every particle across the boundaries of the default layout in turn, paired with one across the phi wrap
+    # at the other end in eta
     edges = phi_edges(build)
-    placements = scan_particles(edges[:-1], etas, z0s) + scan_particles(edges[-1:], etas, z0s)
+    inner = scan_particles(edges[:-1], [-200, -120, -160], z0s)
+    wrap = scan_particles(edges[-1:], [120, 200, 160], z0s)
     boundaries = 0
-    for edge, kind, spec in placements:
-        reference = region_centre(build, (edge.b + 1) % n)
-        counts = check_scan(kind, spec, edge, cfg, build, reference)
-        boundaries += counts["boundary"]
-        send_spec(sc, k, spec, 0x1100 + k)
-        sc.expect_config(k, sc.shadow)
+    k = 0
+    for (edge, kind, spec), (wrap_edge, wrap_kind, wrap_spec) in zip(inner, wrap):
+        boundaries += check_scan(kind, spec, edge, cfg, build, region_centre(build, (edge.b + 1) % n))["boundary"]
+        boundaries += check_scan(wrap_kind, wrap_spec, wrap_edge, cfg, build, region_centre(build, 1))["boundary"]
+        send_scan_pair(sc, k, spec, wrap_spec, cfg)
         k += 1
     if boundaries == 0:
         raise AssertionError("no object was linked across a boundary")
     sc.read_counters(sc.slot_start(k) + 20)
 
-    # an eta boundary from a commit, then the same scan across it
-    words, edge, hi = eta_split(build)
+    # an eta boundary from a commit, each particle across it paired with one across a phi boundary that the
+    # commit leaves alone
+    words, eta_edge, hi = eta_split(build)
     commit_cycle = sc.commit(sc.slot_start(k + 2), words)
     k = sc.slot_of(sc.commit_done(commit_cycle)) + 2
     cfg = m.Config(sc.shadow)
-    for _, kind, spec in scan_particles([edge], [hi // 2 - 20, hi // 2, hi // 2 + 25], z0s):
-        check_scan(kind, spec, edge, cfg, build, region_centre(build, 3))
-        send_spec(sc, k, spec, 0x1100 + k)
-        sc.expect_config(k, sc.shadow)
+    across_eta = scan_particles([eta_edge], [hi // 2 - 20, hi // 2, hi // 2 + 25], z0s)
+    across_phi = scan_particles(edges[2:-1], [-200, 200, 170], z0s)
+    for (_, kind, spec), (edge, phi_kind, phi_spec) in zip(across_eta, across_phi):
+        check_scan(kind, spec, eta_edge, cfg, build, region_centre(build, 3))
+        check_scan(phi_kind, phi_spec, edge, cfg, build, region_centre(build, (edge.b + 1) % n))
+        send_scan_pair(sc, k, spec, phi_spec, cfg)
         k += 1
     sc.read_counters(sc.slot_start(k) + 20)
     sc.finish()
