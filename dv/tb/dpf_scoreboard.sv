@@ -185,6 +185,13 @@ module dpf_scoreboard
 
     for (int i = 0; i < 64; i++) represented += int'(frame_words[i][54:53]);
     lost = int'(frame_words[64][61:52]);
+
+    // An output candidate always counts its own position object, so it represents 1 or 2
+    for (int i = 0; i < 64; i++) begin
+      if (frame_words[i] != 64'd0 && !(frame_words[i][54:53] inside {2'd1, 2'd2}))
+        report($sformatf("S %0d: candidate %0d represents %0d objects", entry.slot_start, i,
+                         frame_words[i][54:53]));
+    end
     if (represented + lost != entry.n_input)
       report($sformatf("S %0d: object balance, %0d represented + %0d lost != %0d input objects", entry.slot_start,
                        represented, lost, entry.n_input));
