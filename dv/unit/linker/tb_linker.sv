@@ -1,4 +1,6 @@
 // Linker unit testbench
+`include "dv/unit/dpf_cand_checker.sv"
+
 module tb_linker
   import dpf_pkg::*;
 #(
@@ -47,25 +49,20 @@ module tb_linker
       .cands(cands.source)
   );
 
-  // Expected records in flight, one ring per lane
-  int exp_due[LANES][DEPTH];
-  int exp_number[LANES][DEPTH];
-  string exp_name[LANES][DEPTH];
-  logic [REGION_W-1:0] exp_region[LANES][DEPTH];
-  logic exp_last[LANES][DEPTH];
-  dpf_tag_t exp_tag[LANES][DEPTH];
-  logic [COUNT_W-1:0] exp_trunc[LANES][DEPTH];
-  logic [COUNT_W-1:0] exp_pileup[LANES][DEPTH];
-  dpf_cand_t exp_cand[LANES][DEPTH][N_CAND];
-  dpf_robj_t stim_obj[LANES][DEPTH][N_OBJ];
-  int wr_ptr[LANES];
-  int rd_ptr[LANES];
-
-  int passed = 0;
-  int failed = 0;
-  int reports = 0;
-  int records = 0;
   bit checking = 0;
+
+  dpf_cand_checker #(
+      .LANES(LANES),
+      .N_CAND(N_CAND),
+      .LATENCY(LINK_LAT),
+      .DEPTH(DEPTH),
+      .MAX_REPORTS(MAX_REPORTS)
+  ) u_checker (
+      .clk(clk),
+      .cycle(cycle),
+      .checking(checking),
+      .cands(cands.sink)
+  );
 
   initial begin
     clk = 1'b0;
@@ -73,13 +70,6 @@ module tb_linker
   end
 
   always @(posedge clk) cycle <= cycle + 1;
-
-  function automatic string cand_text(dpf_cand_t c);
-    int eta = int'($signed(c.eta));
-    int z0 = int'($signed(c.z0));
-    return $sformatf("v%0d t%0d halo%0d rm%0d n%0d pt %0d eta %0d phi %0d z0 %0d", c.valid, c.ctype, c.halo,
-                     c.removed, c.nobj, c.pt, eta, c.phi, z0);
-  endfunction
 
   function automatic string obj_text(dpf_robj_t o);
     int eta = int'($signed(o.obj.eta));
@@ -94,86 +84,14 @@ module tb_linker
     return $sformatf("mu%0d", i - N_TRK - N_HAD - N_EM);
   endfunction
 
-  // Candidates match on every field of a valid slot, and on valid alone otherwise
-  function automatic bit cand_match(dpf_cand_t expected, dpf_cand_t seen);
-    if (expected.valid !== 1'b1) return seen.valid === 1'b0;
-    return seen === expected;
-  endfunction
-
-  task automatic report(int lane, int slot_index, string what);
-    if (reports < MAX_REPORTS) begin
-      $display("FAIL cycle %0d lane %0d record %0d case %s: %s", cycle, lane, exp_number[lane][slot_index],
-               exp_name[lane][slot_index], what);
+  // Stimulus listing printed with a failing record
+  function automatic string stimulus_text(logic [REGION_W-1:0] region, logic bank, dpf_robj_t objects[N_OBJ]);
+    string text;
+    text = $sformatf("  stimulus region %0d bank %0d:\n", region, bank);
+    for (int i = 0; i < N_OBJ; i++) begin
+      if (objects[i].valid) text = {text, $sformatf("    %s %s\n", obj_kind(i), obj_text(objects[i]))};
     end
-  endtask
-
-  task automatic report_stimulus(int lane, int slot_index);
-    if (reports < MAX_REPORTS) begin
-      $display("  stimulus region %0d bank %0d:", exp_region[lane][slot_index], exp_tag[lane][slot_index].bank);
-      for (int i = 0; i < N_OBJ; i++) begin
-        if (stim_obj[lane][slot_index][i].valid) begin
-          $display("    %s %s", obj_kind(i), obj_text(stim_obj[lane][slot_index][i]));
-        end
-      end
-    end
-  endtask
-
-  // Output check
-  always @(negedge clk) begin
-    if (checking) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        int head;
-        bit due;
-        head = rd_ptr[lane] % DEPTH;
-        due = rd_ptr[lane] != wr_ptr[lane] && exp_due[lane][head] == cycle;
-        if (due) begin
-          bit ok;
-          ok = 1;
-          if (cands.valid[lane] !== 1'b1) begin
-            report(lane, head, "no output record in its cycle");
-            ok = 0;
-          end else begin
-            if (cands.region[lane] !== exp_region[lane][head] || cands.last[lane] !== exp_last[lane][head] ||
-                cands.tag[lane] !== exp_tag[lane][head] || cands.trunc[lane] !== exp_trunc[lane][head] ||
-                cands.pileup[lane] !== exp_pileup[lane][head]) begin
-              report(lane, head, $sformatf(
-                     "record fields: expected region %0d last %0d tag %h trunc %0d pileup %0d, seen %0d %0d %h %0d %0d",
-                     exp_region[lane][head], exp_last[lane][head], exp_tag[lane][head], exp_trunc[lane][head],
-                     exp_pileup[lane][head], cands.region[lane], cands.last[lane], cands.tag[lane],
-                     cands.trunc[lane], cands.pileup[lane]));
-              ok = 0;
-            end
-            for (int s = 0; s < N_CAND; s++) begin
-              if (!cand_match(exp_cand[lane][head][s], cands.cand[lane][s])) begin
-                report(lane, head, $sformatf("slot %0d expected %s, seen %s", s, cand_text(exp_cand[lane][head][s]),
-                                             cand_text(cands.cand[lane][s])));
-                ok = 0;
-              end
-            end
-          end
-          if (ok) begin
-            passed++;
-          end else begin
-            report_stimulus(lane, head);
-            failed++;
-            reports++;
-          end
-          rd_ptr[lane]++;
-        end else if (cands.valid[lane] !== 1'b0) begin
-          if (reports < MAX_REPORTS) $display("FAIL cycle %0d lane %0d: output valid %b with no record due", cycle,
-                                              lane, cands.valid[lane]);
-          failed++;
-          reports++;
-        end
-      end
-    end
-  end
-
-  function automatic bit idle();
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (rd_ptr[lane] != wr_ptr[lane]) return 0;
-    end
-    return 1;
+    return text;
   endfunction
 
   task automatic advance();
@@ -183,7 +101,7 @@ module tb_linker
 
   task automatic fatal_input(string what);
     $display("ERROR: %s", what);
-    $display("%0d passed, %0d failed", passed, failed + 1);
+    $display("%0d passed, %0d failed", u_checker.passed, u_checker.failed + 1);
     $fatal(1, "unusable input");
   endtask
 
@@ -212,8 +130,6 @@ module tb_linker
     cfg.epoch = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       regions.valid[lane] = 1'b0;
-      wr_ptr[lane] = 0;
-      rd_ptr[lane] = 0;
     end
     repeat (4) @(negedge clk);
     rst = 1'b0;
@@ -226,7 +142,7 @@ module tb_linker
       case (kind)
         "P": begin
           advance();
-          while (!idle()) advance();
+          while (!u_checker.idle()) advance();
         end
         "W": begin
           int bank;
@@ -247,14 +163,11 @@ module tb_linker
           int last;
           dpf_tag_t tag;
           logic [COUNT_W-1:0] trunc;
-          int exp_lane;
-          int exp_last_value;
-          int slot_index;
+          dpf_robj_t objects[N_OBJ];
+          string error;
           if ($fscanf(stim_fd, " %d %s %h %d %h %h", lane, name, region, last, tag, trunc) != 6 || lane >= LANES) begin
             fatal_input("bad R line");
           end
-          if (wr_ptr[lane] - rd_ptr[lane] >= DEPTH) fatal_input("more records in flight than the ring holds");
-          slot_index = wr_ptr[lane] % DEPTH;
           regions.valid[lane] = 1'b1;
           regions.region[lane] = region;
           regions.last[lane] = last[0];
@@ -263,29 +176,15 @@ module tb_linker
           for (int i = 0; i < N_OBJ; i++) begin
             dpf_robj_t entry;
             if ($fscanf(stim_fd, " %h", entry) != 1) fatal_input("short object list");
-            stim_obj[lane][slot_index][i] = entry;
+            objects[i] = entry;
             if (i < N_TRK) regions.trk[lane][i] = entry;
             else if (i < N_TRK + N_HAD) regions.had[lane][i-N_TRK] = entry;
             else if (i < N_TRK + N_HAD + N_EM) regions.em[lane][i-N_TRK-N_HAD] = entry;
             else regions.mu[lane][i-N_TRK-N_HAD-N_EM] = entry;
           end
 
-          if ($fscanf(exp_fd, " X %d %h %d %h %h %h", exp_lane, exp_region[lane][slot_index], exp_last_value,
-                      exp_tag[lane][slot_index], exp_trunc[lane][slot_index], exp_pileup[lane][slot_index]) != 6 ||
-              exp_lane != lane) begin
-            fatal_input("expected file out of step with the stimulus");
-          end
-          exp_last[lane][slot_index] = exp_last_value[0];
-          for (int s = 0; s < N_CAND; s++) begin
-            dpf_cand_t c;
-            if ($fscanf(exp_fd, " %h", c) != 1) fatal_input("short expected slot list");
-            exp_cand[lane][slot_index][s] = c;
-          end
-          exp_due[lane][slot_index] = cycle + LINK_LAT;
-          exp_number[lane][slot_index] = records;
-          exp_name[lane][slot_index] = name;
-          records++;
-          wr_ptr[lane]++;
+          error = u_checker.expect_record(exp_fd, lane, name, stimulus_text(region, tag.bank, objects));
+          if (error != "") fatal_input(error);
         end
         "E": done = 1;
         default: fatal_input($sformatf("unknown stimulus line '%c'", kind));
@@ -294,12 +193,11 @@ module tb_linker
     end
 
     advance();
-    while (!idle()) advance();
+    while (!u_checker.idle()) advance();
     repeat (TAIL_CYCLES) advance();
 
-    if (records == 0) fatal_input("no records in the stimulus");
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed != records) $fatal(1, "linker unit test failed");
+    if (u_checker.records == 0) fatal_input("no records in the stimulus");
+    if (!u_checker.summary()) $fatal(1, "linker unit test failed");
     $finish;
   end
 
