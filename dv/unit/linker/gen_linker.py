@@ -57,14 +57,30 @@ def make_obj(pt, eta, phi, z0=0, qual=0, link=0):
 
 
 def make_region(tracks=(), had=(), em=(), mu=()):
-    """Region from (pt, eta, phi, z0, home) tracks and (pt, eta, phi) clusters, kept in descending pT."""
+    """Region from (pt, eta, phi, z0, home) tracks and (pt, eta, phi[, home]) clusters, delivered as the regionizer
+    does: home objects first, each group in descending pT with ties kept in the given order."""
+    entries = {}
+    for kind, items, link in (("trk", tracks, 0), ("had", had, 2), ("em", em, 3), ("mu", mu, 4)):
+        objects = []
+        for item in items:
+            if kind == "trk":
+                pt, eta, phi, z0, home = item
+            else:
+                pt, eta, phi = item[:3]
+                z0, home = 0, item[3] if len(item) > 3 else 1
+            objects.append((make_obj(pt, eta, phi, z0, link=link), bool(home)))
+        entries[kind] = sorted(objects, key=lambda entry: (not entry[1], -entry[0].pt))
+    return model_region(entries)
+
+
+def model_region(entries):
+    """Model region from per-type lists of (object, home) in object-index order."""
     region = m.Region()
-    ordered = sorted(tracks, key=lambda t: -t[0])
-    region.tracks = [make_obj(t[0], t[1], t[2], t[3]) for t in ordered]
-    region.home = [bool(t[4]) for t in ordered]
-    for kind, items, link in (("had", had, 2), ("em", em, 3), ("mu", mu, 4)):
-        ordered = sorted(items, key=lambda c: -c[0])
-        setattr(region, kind, [make_obj(c[0], c[1], c[2], link=link) for c in ordered])
+    region.tracks = [obj for obj, _ in entries["trk"]]
+    region.home = [home for _, home in entries["trk"]]
+    for kind in ("had", "em", "mu"):
+        setattr(region, kind, [obj for obj, _ in entries[kind]])
+        setattr(region, kind + "_home", [home for _, home in entries[kind]])
     return region
 
 
@@ -76,13 +92,12 @@ def region_words(region, build, rng, junk):
     """Object entries of one region record, tracks then hadronic, EM and muon clusters."""
     words = []
     for kind, size in (("trk", build.n_trk), ("had", N_HAD), ("em", N_EM), ("mu", N_MU)):
-        items = region.tracks if kind == "trk" else getattr(region, kind)
+        items = list(zip(region.entries(kind), region.home_flags(kind)))
         if len(items) > size:
             raise ValueError("region holds more %s entries than the build keeps" % kind)
         for i in range(size):
             if i < len(items):
-                home = region.home[i] if kind == "trk" else True
-                words.append(pack_robj(items[i], home))
+                words.append(pack_robj(*items[i]))
             else:
                 words.append(junk_robj(rng) if junk else 0)
     return words
@@ -160,19 +175,22 @@ class RegionMaker:
                             rng.choice([rng.randrange(1024), rng.randint(1010, 1023), rng.randint(0, 12)])))
         spread = rng.choice([3, 8, 16, 30, 60, 200])
         grid = rng.choice([1, 1, 1, 2, 4, 8])
-        home_p = rng.choice([1.0, 0.9, 0.6, 0.3])
+        home_p = {kind: rng.choice([1.0, 1.0, 0.9, 0.6, 0.3, 0.0]) for kind in ("trk", "had", "em", "mu")}
 
         def count(limit):
             return limit if full or rng.random() < 0.3 else rng.randint(0, limit)
 
+        def home(kind):
+            return int(rng.random() < home_p[kind])
+
         tracks = []
         for _ in range(count(build.n_trk)):
             eta, phi = self.position(centers, spread, grid)
-            tracks.append((self.pt(), eta, phi, rng.randint(-512, 511), rng.random() < home_p))
+            tracks.append((self.pt(), eta, phi, rng.randint(-512, 511), home("trk")))
         mu = []
         for _ in range(count(N_MU) if full or rng.random() < 0.6 else 0):
             eta, phi = self.position(centers, spread, grid)
-            mu.append((self.pt(), eta, phi))
+            mu.append((self.pt(), eta, phi, home("mu")))
         em = []
         for _ in range(count(N_EM)):
             eta, phi = self.position(centers, spread, grid)
@@ -181,17 +199,17 @@ class RegionMaker:
                 trk = rng.choice(tracks)
                 eta, phi = clamp(trk[1] + rng.randint(-2, 2), -512, 511), (trk[2] + rng.randint(-2, 2)) & 0x3FF
                 pt = solve_threshold(cfg.res_em, trk[0], eta, rng.choice([-1, 0, 1])) or pt
-            em.append((pt, eta, phi))
+            em.append((pt, eta, phi, home("em")))
         had = []
         for _ in range(count(N_HAD)):
             eta, phi = self.position(centers, spread, grid)
             pt = self.pt()
             if tracks and rng.random() < 0.4:
-                near = [t for t in tracks if t[4] and abs(t[1] - eta) < 10 and abs(m.sext(t[2] - phi, 10)) < 10]
+                near = [t for t in tracks if abs(t[1] - eta) < 10 and abs(m.sext(t[2] - phi, 10)) < 10]
                 base = sum(t[0] for t in near)
                 if base < (1 << 16):
                     pt = solve_threshold(cfg.res_had, base, eta, rng.choice([-1, 0, 1])) or pt
-            had.append((pt, eta, phi))
+            had.append((pt, eta, phi, home("had")))
         return make_region(tracks, had, em, mu)
 
 
@@ -262,6 +280,7 @@ def directed_cases(build):
     cases.append(("halo_only", make_region(
         tracks=[(500 - i, i, 100, i, 0) for i in range(build.n_trk)],
         had=[(700, 0, 100)], em=[(300, 1, 100)], mu=[(200, 2, 100)])))
+    cases.extend(boundary_cases(build))
 
     # cone edges on the default cones
     cases.append(("cone_em_edge", make_region(
@@ -270,6 +289,76 @@ def directed_cases(build):
         tracks=[(100, 0, 120, 0, 1), (90, 20, 303, 0, 1)], mu=[(20, 0, 100), (20, 0, 302)])))
     cases.append(("cone_had_edge", make_region(
         tracks=[(100, 40, 100, 0, 1), (90, 40, 301, 0, 1)], had=[(20, 0, 100), (20, 0, 300)])))
+    return cases
+
+
+def boundary_cases(build):
+    """Particles whose objects have different homes, seen from one region."""
+    cases = []
+    res_em = m.res_default("em")
+    res_had = m.res_default("had")
+    below = solve_threshold(res_had, 300, 5, -1)
+    above = solve_threshold(res_had, 300, 5, 5)
+
+    # a track and its hadronic cluster on either side
+    for name, trk_home, had_home, pt in (
+            ("halo_track_absorbs_home_had", 0, 1, below), ("halo_track_home_had_excess", 0, 1, above),
+            ("home_track_absorbs_halo_had", 1, 0, below), ("home_track_halo_had_excess", 1, 0, above),
+            ("halo_track_absorbs_halo_had", 0, 0, below)):
+        cases.append((name, make_region(tracks=[(300, 0, 100, 4, trk_home)], had=[(pt, 5, 100, had_home)])))
+
+    # muon and track on either side
+    for name, trk_home, mu_home in (("home_muon_halo_track", 0, 1), ("halo_muon_home_track", 1, 0),
+                                    ("halo_muon_halo_track", 0, 0)):
+        cases.append((name, make_region(tracks=[(400, 0, 300, 3, trk_home)], mu=[(420, 2, 300, mu_home)])))
+    cases.append(("halo_muon_alone", make_region(mu=[(420, 2, 300, 0), (90, 100, 600, 1)])))
+
+    # EM cluster and track on either side, as an electron and split into a photon and a charged hadron
+    at = solve_threshold(res_em, 40, 0, 0)
+    split = solve_threshold(res_em, 40, 0, 1)
+    for trk_home, em_home, side in ((0, 1, "home_em_halo_track"), (1, 0, "halo_em_home_track"),
+                                    (0, 0, "halo_em_halo_track")):
+        for kind, pt in (("electron", at), ("split", split)):
+            cases.append(("%s_%s" % (side, kind), make_region(
+                tracks=[(40, 2, 50, 9, trk_home)], em=[(pt, 0, 50, em_home)])))
+    cases.append(("halo_clusters_alone", make_region(
+        had=[(700, 0, 100, 0), (650, 50, 200, 1)], em=[(300, 1, 400, 0), (250, 30, 500, 1)])))
+
+    # equal dR2 between a home and a halo object: the home object has the lower index and wins
+    cases.append(("tie_em_home_track_wins", make_region(
+        tracks=[(500, 3, 100, 5, 0), (100, -3, 100, 7, 1)], em=[(60, 0, 100)])))
+    cases.append(("tie_mu_home_muon_wins", make_region(
+        tracks=[(400, 0, 300, 3, 1)], mu=[(500, 4, 300, 0), (100, -4, 300, 1)])))
+    cases.append(("tie_had_home_cluster_wins", make_region(
+        tracks=[(50, 0, 700, 0, 1)], had=[(3000, 6, 700, 0), (2000, -6, 700, 1)])))
+    cases.append(("tie_em_home_cluster_wins", make_region(
+        tracks=[(100, 0, 700, -3, 1)], em=[(900, 0, 703, 0), (300, 0, 697, 1)])))
+
+    # one hadronic cluster picked by home and halo tracks, absorbed into the lowest track
+    shared = solve_threshold(res_had, 600, 0, -1)
+    cases.append(("shared_had_home_and_halo_tracks", make_region(
+        tracks=[(100, 5, 900, 1, 1), (500, -5, 900, 2, 0)], had=[(shared, 0, 900, 1)])))
+    cases.append(("shared_had_two_halo_tracks", make_region(
+        tracks=[(100, 5, 900, 1, 0), (500, -5, 900, 2, 0)], had=[(shared, 0, 900, 1)])))
+    cases.append(("shared_had_excess_halo_cluster", make_region(
+        tracks=[(100, 5, 900, 1, 1), (500, -5, 900, 2, 0)],
+        had=[(solve_threshold(res_had, 600, 0, 3), 0, 900, 0)])))
+
+    # a muon wins a halo track that an EM cluster also picks
+    cases.append(("halo_track_muon_and_em", make_region(
+        tracks=[(400, 0, 300, 3, 0), (100, 8, 300, 4, 1)], em=[(500, 1, 300, 1)], mu=[(420, 2, 300, 1)])))
+
+    # every type halo, and full lists with halo entries behind the home ones
+    cases.append(("halo_every_type", make_region(
+        tracks=[(300, 0, 100, 4, 0), (40, 2, 50, 9, 0), (400, 0, 300, 3, 0)],
+        had=[(below, 5, 100, 0)], em=[(at, 0, 50, 0)], mu=[(420, 2, 300, 0)])))
+    rng = random.Random(11)
+    tracks = [(rng.randint(0, 3000), rng.randint(-60, 60), rng.randint(80, 200), rng.randint(-40, 40), t % 3 != 0)
+              for t in range(build.n_trk)]
+    had = [(rng.randint(0, 4000), rng.randint(-60, 60), rng.randint(80, 200), h % 2) for h in range(N_HAD)]
+    em = [(rng.randint(0, 2000), rng.randint(-60, 60), rng.randint(80, 200), e % 4 != 1) for e in range(N_EM)]
+    mu = [(rng.randint(0, 900), rng.randint(-60, 60), rng.randint(80, 200), u % 2) for u in range(N_MU)]
+    cases.append(("full_home_and_halo", make_region(tracks, had, em, mu)))
     return cases
 
 
@@ -390,11 +479,10 @@ def link_event(build, rng, regions, names, bank, configs, junk):
         writer.exp.append("X %d %x %d %x %x %x" % (lane, r, int(last), pack_tag(tag), trunc, 0))
         writer.exp.append(" ".join("%x" % w for w in slots))
         writer.listing.append("record %d lane %d region %d case %s bank %d" % (writer.records, lane, r, names[r], bank))
-        for kind in ("tracks", "had", "em", "mu"):
-            items = getattr(region, kind)
-            for i, o in enumerate(items):
-                home = "" if kind != "tracks" or region.home[i] else " halo"
-                writer.listing.append("  %s%d pt %d eta %d phi %d z0 %d%s" % (kind, i, o.pt, o.eta, o.phi, o.z0, home))
+        for kind in ("trk", "had", "em", "mu"):
+            for i, (o, home) in enumerate(zip(region.entries(kind), region.home_flags(kind))):
+                writer.listing.append("  %s%d pt %d eta %d phi %d z0 %d%s" % (
+                    kind, i, o.pt, o.eta, o.phi, o.z0, "" if home else " halo"))
         for s in sorted(cands):
             writer.listing.append("  expect slot %d %r" % (s, cands[s]))
         writer.records += 1

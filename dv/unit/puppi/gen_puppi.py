@@ -197,6 +197,31 @@ def directed_cases(build):
         2: cand(m.CT_CHARGED, 100, 0, 500, 300, 1, 2),
         had_slot: cand(m.CT_NEUTRAL, 5000, 0, 15, 0, 1, had_slot)}, (0, False)))
 
+    # halo candidates carrying a home object: weighted and removed like the others, never counted
+    cases.append(("halo_carrying_home_removed", default, {
+        0: cand(m.CT_CHARGED, 900, 0, 10, 300, 1, 0, halo=True),
+        1: cand(m.CT_ELECTRON, 800, 3, 12, -300, 1, 1, halo=True),
+        2: cand(m.CT_MUON, 700, 5, 14, 200, 1, 2, halo=True),
+        3: cand(m.CT_CHARGED, 600, 0, 16, 300, 2, 3),
+        4: cand(m.CT_ELECTRON, 500, 0, 18, 299, 1, 4),
+        5: cand(m.CT_CHARGED, 400, 2, 20, 1, 1, 5, halo=True),
+        had_slot: cand(m.CT_NEUTRAL, 5000, 0, 15, 0, 1, had_slot)}, (0, False)))
+    cases.append(("halo_charged_in_alpha", low, {
+        0: cand(m.CT_CHARGED, 3000, 2, 100, 0, 1, 0, halo=True),
+        1: cand(m.CT_ELECTRON, 2000, 0, 104, 3, 0, 1, halo=True),
+        had_slot: cand(m.CT_NEUTRAL, 1000, 0, 100, 0, 1, had_slot),
+        had_slot + 1: cand(m.CT_NEUTRAL, 1000, 0, 600, 0, 0, had_slot + 1, halo=True)}, (0, False)))
+    words = list(default)
+    set_region_pu(words, 0, alpha - 1, 2048)
+    cases.append(("halo_neutrals_weighted", words, {
+        0: copy.copy(neighbour),
+        had_slot: cand(m.CT_NEUTRAL, 1000, 0, 200, 0, 0, had_slot, halo=True),
+        had_slot + 1: cand(m.CT_NEUTRAL, 3, 0, 200, 0, 0, had_slot + 1, halo=True),
+        photon_slot: cand(m.CT_PHOTON, 1000, 0, 200, 0, 0, photon_slot, halo=True),
+        photon_slot + 1: cand(m.CT_PHOTON, 1000, 0, 600, 0, 0, photon_slot + 1, halo=True),
+        mu_base: cand(m.CT_MUON, 300, 0, 200, 0, 0, mu_base, halo=True),
+        mu_base + 1: cand(m.CT_MUON, 300, 0, 200, 0, 1, mu_base + 1)}, (0, False)))
+
     # min_wpt with a flat weight of one
     flat = list(default)
     g.set_table(flat, 128, [256] * 256)
@@ -237,13 +262,15 @@ def directed_cases(build):
     for t in range(build.n_trk):
         payload[t] = cand(m.CT_CHARGED, 100 + 37 * t, t, 100 + 2 * t, t - 10, 1 + t % 2, t, halo=t % 5 == 4)
         if payload[t].halo:
-            payload[t].nobj = 0
+            payload[t].nobj = t % 2
     for h in range(N_HAD):
-        payload[had_slot + h] = cand(m.CT_NEUTRAL, 2000 + h, 3 * h, 100 + 3 * h, 0, 1, had_slot + h)
+        payload[had_slot + h] = cand(m.CT_NEUTRAL, 2000 + h, 3 * h, 100 + 3 * h, 0, int(h % 4 != 3), had_slot + h,
+                                     halo=h % 4 == 3)
     for e in range(N_EM):
-        payload[em_base + e] = cand(m.CT_PHOTON, 1500 + e, -3 * e, 120 + e, 0, 1, em_base + e)
+        payload[em_base + e] = cand(m.CT_PHOTON, 1500 + e, -3 * e, 120 + e, 0, int(e % 3 != 2), em_base + e,
+                                    halo=e % 3 == 2)
     for u in range(N_MU):
-        payload[mu_base + u] = cand(m.CT_MUON, 700 + u, u, 90, 0, 1, mu_base + u)
+        payload[mu_base + u] = cand(m.CT_MUON, 700 + u, u, 90, 0, int(u != 1), mu_base + u, halo=u == 1)
     cases.append(("full_record", default, payload, (0, False)))
     cases.append(("empty_record", default, {}, (0, False)))
     return cases

@@ -30,9 +30,10 @@ class Event:
     def expected(self):
         build = self.build
         output, region_trunc, sector_trunc = m.sort_event(self.cands, build)
+        boundary = m.boundary_counts(self.cands)
         counts = {
             "drops": self.tag["drops"], "outside": self.tag["outside"],
-            "regz_trunc": sum(self.trunc), "pileup": sum(self.pileup),
+            "regz_trunc": sum(self.trunc), "pileup": sum(self.pileup), "boundary": sum(boundary),
             "region_trunc": sum(region_trunc), "sector_trunc": sum(sector_trunc),
             "regz": self.trunc, "region": region_trunc, "sector": sector_trunc,
         }
@@ -41,7 +42,8 @@ class Event:
         tag = {"event_id": self.tag["event_id"], "bx": self.tag["bx"], "epoch": self.tag["epoch"], "flags": flags,
                "timing_err": self.tag["timing_err"], "learned": self.tag["id_learned"]}
         words = m.frame(output, tag, counts, build)
-        causes = [counts[k] for k in ("drops", "outside", "regz_trunc", "region_trunc", "sector_trunc", "pileup")]
+        causes = [counts[k] for k in ("drops", "outside", "regz_trunc", "region_trunc", "sector_trunc", "pileup",
+                                      "boundary")]
         return words, causes
 
     def lost_count(self):
@@ -62,25 +64,29 @@ def slot_kind(slot, build):
 
 
 def make_cand(rng, slot, build, pt, halo=False, removed=False):
+    """Candidate as the linker forms it. A linked object on the other side of a boundary lowers the object count by
+    one, and a halo candidate counts only the home object that it carries."""
     kind = slot_kind(slot, build)
     eta = rng.randint(-512, 511)
     phi = rng.randint(0, 1023)
     z0 = rng.randint(-512, 511)
     if kind == "trk":
-        if halo:
-            cand = m.Cand(m.CT_CHARGED, pt, eta, phi, z0, 0, slot, halo=True)
-        else:
-            ctype = rng.choice((m.CT_CHARGED, m.CT_CHARGED, m.CT_ELECTRON, m.CT_MUON))
-            nobj = 2 if ctype != m.CT_CHARGED else rng.choice((1, 1, 2))
-            cand = m.Cand(ctype, pt, eta, phi, z0, nobj, slot)
+        ctype = rng.choice((m.CT_CHARGED, m.CT_CHARGED, m.CT_ELECTRON, m.CT_MUON))
+        linked = ctype != m.CT_CHARGED or rng.random() < 0.3
+        nobj = int(not halo) + int(linked and rng.random() < 0.7)
+        cand = m.Cand(ctype, pt, eta, phi, z0, nobj, slot, halo=halo)
     elif kind == "had":
-        cand = m.Cand(m.CT_NEUTRAL, pt, eta, phi, 0, 1, slot)
+        cand = m.Cand(m.CT_NEUTRAL, pt, eta, phi, 0, int(not halo), slot, halo=halo)
     elif kind == "em":
-        cand = m.Cand(m.CT_PHOTON, pt, eta, phi, 0, 1, slot)
+        cand = m.Cand(m.CT_PHOTON, pt, eta, phi, 0, int(not halo), slot, halo=halo)
     else:
-        cand = m.Cand(m.CT_MUON, pt, eta, phi, 0, 1, slot)
+        cand = m.Cand(m.CT_MUON, pt, eta, phi, 0, int(not halo), slot, halo=halo)
     cand.removed = removed
     return cand
+
+
+def pileup_count(cands):
+    return sum(c.nobj for c in cands.values() if c.removed and not c.halo)
 
 
 def n_cand(build):
@@ -104,10 +110,10 @@ def random_event(rng, build, name):
         for slot in range(n_cand(build)):
             if rng.random() >= fill:
                 continue
-            halo = slot < build.n_trk and rng.random() < 0.15
-            removed = not halo and rng.random() < 0.12
+            halo = rng.random() < 0.15
+            removed = rng.random() < 0.12
             event.cands[r][slot] = make_cand(rng, slot, build, random_pt(rng, style), halo, removed)
-        event.pileup[r] = sum(c.nobj for c in event.cands[r].values() if c.removed) + rng.choice((0, 0, 3))
+        event.pileup[r] = pileup_count(event.cands[r]) + rng.choice((0, 0, 3))
         event.trunc[r] = rng.choice((0, 0, 0, rng.randint(0, 20), rng.randint(100, 200)))
     randomize_tag(rng, event)
     fit_lost(rng, event)
@@ -211,13 +217,13 @@ def directed(rng, build):
     event = Event(build, "halo_and_removed_high")
     for r in range(nr):
         for slot in range(nc):
-            if slot < build.n_trk and slot % 2:
-                event.cands[r][slot] = make_cand(rng, slot, build, 0xFFFF - slot, halo=True)
+            if slot % 2:
+                event.cands[r][slot] = make_cand(rng, slot, build, 0xFFFF - slot, halo=True, removed=slot % 4 == 1)
             elif slot % 3 == 0:
                 event.cands[r][slot] = make_cand(rng, slot, build, 0xFFF0 - slot, removed=True)
             elif slot % 3 == 1:
                 event.cands[r][slot] = make_cand(rng, slot, build, rng.randint(0, 300))
-        event.pileup[r] = sum(c.nobj for c in event.cands[r].values() if c.removed)
+        event.pileup[r] = pileup_count(event.cands[r])
     fit_lost(rng, event)
     events.append(event)
 
@@ -225,6 +231,28 @@ def directed(rng, build):
     for r in range(nr):
         for slot in range(build.n_trk):
             event.cands[r][slot] = make_cand(rng, slot, build, 500, halo=bool(slot % 2), removed=not slot % 2)
+        event.pileup[r] = pileup_count(event.cands[r])
+    events.append(event)
+
+    # halo candidates of every type, every one carrying a home object where its type allows
+    event = Event(build, "halo_carrying_home")
+    for r in range(nr):
+        for slot in range(nc):
+            if rng.random() < 0.6:
+                event.cands[r][slot] = make_cand(rng, slot, build, rng.randint(0, 0xFFFF), halo=True,
+                                                 removed=rng.random() < 0.3)
+                if slot < build.n_trk:
+                    event.cands[r][slot].nobj = 1
+        event.pileup[r] = pileup_count(event.cands[r])
+    fit_lost(rng, event)
+    events.append(event)
+
+    # halo candidates alone in the event, none of them output
+    event = Event(build, "boundary_only")
+    for r in range(nr):
+        for slot in range(0, build.n_trk, 2):
+            event.cands[r][slot] = make_cand(rng, slot, build, 0xFFFF, halo=True, removed=slot % 4 == 2)
+            event.cands[r][slot].nobj = 1
     events.append(event)
 
     event = Event(build, "pt_extremes")
@@ -366,7 +394,7 @@ def main():
         if event.lost:
             continue
         tag = event.tag
-        exp.append("D %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
+        exp.append("D %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
             first + 65, tag["event_id"], tag["bx"], tag["bank"], tag["epoch"], tag["link_flags"],
             tag["timing_err"], tag["id_learned"], tag["drops"], tag["outside"], *causes))
         checked += 1

@@ -171,7 +171,7 @@ module tb_sorter
     int fd;
     int code;
     string kind;
-    int v[16];
+    int v[17];
     logic [63:0] word;
     done_t done;
     fd = $fopen(path, "r");
@@ -186,9 +186,9 @@ module tb_sorter
         exp_word[v[0]] = word;
         exp_frame[v[0]] = {v[1][0], v[2][0]};
       end else if (kind == "D") begin
-        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5],
-                       v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13], v[14], v[15]);
-        if (code != 16) $fatal(1, "expected file: bad D line");
+        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5],
+                       v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13], v[14], v[15], v[16]);
+        if (code != 17) $fatal(1, "expected file: bad D line");
         done.tag = '0;
         done.tag.event_id = EVENT_ID_W'(v[1]);
         done.tag.bx = BX_W'(v[2]);
@@ -205,6 +205,7 @@ module tb_sorter
         done.causes.region_trunc = COUNT_W'(v[13]);
         done.causes.sector_trunc = COUNT_W'(v[14]);
         done.causes.pileup = COUNT_W'(v[15]);
+        done.causes.boundary = COUNT_W'(v[16]);
         exp_done[v[0]] = done;
       end else begin
         $fatal(1, "expected file: unknown line kind %s", kind);
@@ -259,6 +260,12 @@ module tb_sorter
   endfunction
 
   // Check
+  function automatic string causes_text(input dpf_causes_t causes);
+    return $sformatf("drops %0d outside %0d regz %0d region %0d sector %0d pileup %0d boundary %0d", causes.drops,
+                     causes.outside, causes.regz_trunc, causes.region_trunc, causes.sector_trunc, causes.pileup,
+                     causes.boundary);
+  endfunction
+
   function automatic void check(input int cycle);
     done_t done;
     if (exp_word.exists(cycle)) begin
@@ -275,8 +282,8 @@ module tb_sorter
     if (exp_done.exists(cycle)) begin
       done = exp_done[cycle];
       if (stat.event_done !== 1'b1 || stat.tag !== done.tag || stat.causes !== done.causes)
-        fail(cycle, $sformatf("event_done: expected tag %h causes %h, seen done %b tag %h causes %h", done.tag,
-                              done.causes, stat.event_done, stat.tag, stat.causes));
+        fail(cycle, $sformatf("event_done: expected tag %h causes %s, seen done %b tag %h causes %s", done.tag,
+                              causes_text(done.causes), stat.event_done, stat.tag, causes_text(stat.causes)));
       else passed++;
     end else if (stat.event_done !== 1'b0) begin
       fail(cycle, $sformatf("event_done %b where none is expected", stat.event_done));
