@@ -110,7 +110,7 @@ module dpf_apb_regs
   logic [IRQ_W-1:0] irq_status;
   logic [IRQ_W-1:0] irq_mask;
   logic counters_clear;
-  logic [31:0] counter[N_COUNTERS];
+  logic [N_COUNTERS-1:0][31:0] counter;
   logic [COUNT_W-1:0] counter_increment[N_COUNTERS];
 
   // Address decode

@@ -41,7 +41,7 @@ module dpf_commit_engine
   localparam logic [CFG_ADDR_W-1:0] LAST_WORD = CFG_ADDR_W'(CFG_WORDS - 1);
 
   logic abort;
-  logic [INFLIGHT_W-1:0] inflight[2];
+  logic [1:0][INFLIGHT_W-1:0] inflight;
   logic inactive_idle;
   logic [CFG_ADDR_W-1:0] copy_index;
   logic [31:0] copy_word;

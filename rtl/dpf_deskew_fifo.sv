@@ -20,7 +20,7 @@ module dpf_deskew_fifo #(
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] LAST_ENTRY = PTR_W'(DEPTH - 1);
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [DEPTH-1:0][WIDTH-1:0] mem;
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
   logic [COUNT_W-1:0] count_q;

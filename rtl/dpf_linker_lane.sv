@@ -119,7 +119,7 @@ module dpf_linker_lane
   end
 
   // Holding registers, one hop every record period
-  record_t hold[HOLDS];
+  record_t [HOLDS-1:0] hold;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin

@@ -21,7 +21,7 @@ module dpf_output
   localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
   localparam int unsigned LAST_WORD = FRAME_WORDS - 1;
 
-  logic [63:0] frame_q[FRAME_WORDS];
+  logic [FRAME_WORDS-1:0][63:0] frame_q;
   logic sending_q;
   logic [WORD_W-1:0] word_q;
 

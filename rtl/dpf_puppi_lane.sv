@@ -39,8 +39,7 @@ module dpf_puppi_lane
   localparam int unsigned CPC = (N_NEU + REGION_SLOT - 1) / REGION_SLOT;
   localparam int unsigned GROUPS = (N_NEU + CPC - 1) / CPC;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam int unsigned RING = (PUPPI_LAT + REGION_SLOT - 1) / REGION_SLOT;
-  localparam int unsigned RING_W = $clog2(RING);
+  localparam int unsigned HOLDS = (PUPPI_LAT + REGION_SLOT - 1) / REGION_SLOT;
 
   // Stages counted from the first term stage of a group
   localparam int unsigned TERM_LAT = 6;
@@ -60,6 +59,9 @@ module dpf_puppi_lane
   end
   if (SUM_STAGE + WEIGHT_LAT > RESULT_STAGE) begin : gen_latency_check
     $error("dpf_puppi_lane: pipeline is longer than PUPPI_LAT allows");
+  end
+  if (REGION_SLOT * (HOLDS - 1) > CHARGED_COUNT_DELAY || REGION_SLOT * HOLDS <= OUTPUT_DELAY) begin : gen_hold_check
+    $error("dpf_puppi_lane: the last holding register does not cover the count and output cycles");
   end
 
   function automatic logic is_charged(input logic valid, input dpf_ctype_e ctype);
@@ -91,15 +93,13 @@ module dpf_puppi_lane
     return result;
   endfunction
 
-  // Record ring and delay line
-  logic [RING_W-1:0] write_ptr;
-  logic [RING_W-1:0] read_ptr;
+  // Holding registers and delay line
   logic [OUTPUT_DELAY:0] record_delay;
-  logic ring_last[RING];
-  logic [REGION_W-1:0] ring_region[RING];
-  dpf_tag_t ring_tag[RING];
-  logic [COUNT_W-1:0] ring_trunc[RING];
-  dpf_cand_t ring_cand[RING][N_CAND];
+  logic [HOLDS-1:0] hold_last;
+  logic [HOLDS-1:0][REGION_W-1:0] hold_region;
+  dpf_tag_t [HOLDS-1:0] hold_tag;
+  logic [HOLDS-1:0][COUNT_W-1:0] hold_trunc;
+  dpf_cand_t [HOLDS-1:0][N_CAND-1:0] hold_cand;
 
   // Vertex cut
   logic signed [Z0_W-1:0] vertex_q;
@@ -107,40 +107,40 @@ module dpf_puppi_lane
   logic [Z0_W-1:0] dz_cut;
   logic [N_TRK-1:0] charged_in;
   logic [N_TRK-1:0] cut;
-  dpf_cand_t cand_cut[N_CAND];
+  dpf_cand_t [N_CAND-1:0] cand_cut;
 
   // Working copy of the record being scanned
   logic work_bank;
   logic [REGION_W-1:0] work_region;
-  logic signed [ETA_W-1:0] work_charged_eta[N_TRK];
-  logic [PHI_W-1:0] work_charged_phi[N_TRK];
-  logic [PT_W-1:0] work_charged_pt[N_TRK];
+  logic [N_TRK-1:0][ETA_W-1:0] work_charged_eta;
+  logic [N_TRK-1:0][PHI_W-1:0] work_charged_phi;
+  logic [N_TRK-1:0][PT_W-1:0] work_charged_pt;
   logic [N_TRK-1:0] work_charged_use;
-  logic signed [ETA_W-1:0] work_neutral_eta[GROUPS*CPC];
-  logic [PHI_W-1:0] work_neutral_phi[GROUPS*CPC];
-  logic [PT_W-1:0] work_neutral_pt[GROUPS*CPC];
+  logic [GROUPS*CPC-1:0][ETA_W-1:0] work_neutral_eta;
+  logic [GROUPS*CPC-1:0][PHI_W-1:0] work_neutral_phi;
+  logic [GROUPS*CPC-1:0][PT_W-1:0] work_neutral_pt;
 
   // Charged features
-  logic [9:0] pt_mant_q[N_TRK];
-  logic signed [4:0] pt_exp_q[N_TRK];
+  logic [N_TRK-1:0][9:0] pt_mant_q;
+  logic [N_TRK-1:0][4:0] pt_exp_q;
   logic [N_TRK-1:0] use_norm_q;
-  logic [19:0] pt_square_q[N_TRK];
-  logic signed [4:0] pt_exp_square_q[N_TRK];
+  logic [N_TRK-1:0][19:0] pt_square_q;
+  logic [N_TRK-1:0][4:0] pt_exp_square_q;
   logic [N_TRK-1:0] use_square_q;
-  logic [9:0] charged_mant[N_TRK];
-  logic signed [5:0] charged_exp[N_TRK];
+  logic [N_TRK-1:0][9:0] charged_mant;
+  logic [N_TRK-1:0][5:0] charged_exp;
   logic [N_TRK-1:0] charged_use;
 
   // Scan and group tokens
   logic scan_active;
   logic [GROUP_W-1:0] scan_group;
-  logic signed [ETA_W-1:0] select_eta[CPC];
-  logic [PHI_W-1:0] select_phi[CPC];
-  logic [PT_W-1:0] select_pt[CPC];
+  logic [CPC-1:0][ETA_W-1:0] select_eta;
+  logic [CPC-1:0][PHI_W-1:0] select_phi;
+  logic [CPC-1:0][PT_W-1:0] select_pt;
   logic [RESULT_STAGE:0] token_valid;
-  logic [GROUP_W-1:0] token_group[RESULT_STAGE+1];
-  logic token_bank[RESULT_STAGE+1];
-  logic [REGION_W-1:0] token_region[RESULT_STAGE+1];
+  logic [RESULT_STAGE:0][GROUP_W-1:0] token_group;
+  logic [RESULT_STAGE:0] token_bank;
+  logic [RESULT_STAGE:0][REGION_W-1:0] token_region;
 
   // Per-stage configuration
   logic [CONE_W-1:0] cone_pu;
@@ -154,7 +154,7 @@ module dpf_puppi_lane
   // Results
   logic [PT_W-1:0] group_pt[CPC];
   logic [CPC-1:0] group_removed;
-  logic [PT_W-1:0] result_pt[N_NEU];
+  logic [N_NEU-1:0][PT_W-1:0] result_pt;
   logic [N_NEU-1:0] result_removed;
   logic [COUNT_W-1:0] charged_count;
   logic [COUNT_W-1:0] charged_count_q;
@@ -186,22 +186,23 @@ module dpf_puppi_lane
     end
   end
 
-  // Ring write
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      write_ptr <= '0;
-    end else if (in_valid) begin
-      write_ptr <= write_ptr == RING_W'(RING - 1) ? '0 : write_ptr + 1'b1;
-    end
-  end
-
+  // Holding registers, one hop every record period
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      ring_last[write_ptr] <= in_last;
-      ring_region[write_ptr] <= in_region;
-      ring_tag[write_ptr] <= in_tag;
-      ring_trunc[write_ptr] <= in_trunc;
-      ring_cand[write_ptr] <= cand_cut;
+      hold_last[0] <= in_last;
+      hold_region[0] <= in_region;
+      hold_tag[0] <= in_tag;
+      hold_trunc[0] <= in_trunc;
+      hold_cand[0] <= cand_cut;
+    end
+    for (int i = 1; i < HOLDS; i++) begin
+      if (record_delay[REGION_SLOT*i-1]) begin
+        hold_last[i] <= hold_last[i-1];
+        hold_region[i] <= hold_region[i-1];
+        hold_tag[i] <= hold_tag[i-1];
+        hold_trunc[i] <= hold_trunc[i-1];
+        hold_cand[i] <= hold_cand[i-1];
+      end
     end
   end
 
@@ -331,7 +332,7 @@ module dpf_puppi_lane
   for (genvar j = 0; j < CPC; j++) begin : gen_neutral
     logic [ACC_W-1:0] term[N_TRK];
     logic [ACC_W-1:0] sum;
-    logic [PT_W-1:0] pt_delay[SUM_STAGE+8];
+    logic [SUM_STAGE+7:0][PT_W-1:0] pt_delay;
     logic [PT_W-1:0] weighted_pt;
     logic removed;
 
@@ -389,7 +390,7 @@ module dpf_puppi_lane
       assign group_pt[j] = weighted_pt;
       assign group_removed[j] = removed;
     end else begin : gen_pad
-      logic [PT_W-1:0] pad_pt[PAD];
+      logic [PAD-1:0][PT_W-1:0] pad_pt;
       logic [PAD-1:0] pad_removed;
 
       always_ff @(posedge clk) begin
@@ -421,15 +422,15 @@ module dpf_puppi_lane
     charged_count = '0;
     for (int c = 0; c < N_TRK; c++) begin
       if (is_charged(
-              ring_cand[read_ptr][c].valid, ring_cand[read_ptr][c].ctype
-          ) && ring_cand[read_ptr][c].removed && !ring_cand[read_ptr][c].halo) begin
-        charged_count = charged_count + COUNT_W'(ring_cand[read_ptr][c].nobj);
+              hold_cand[HOLDS-1][c].valid, hold_cand[HOLDS-1][c].ctype
+          ) && hold_cand[HOLDS-1][c].removed && !hold_cand[HOLDS-1][c].halo) begin
+        charged_count = charged_count + COUNT_W'(hold_cand[HOLDS-1][c].nobj);
       end
     end
     neutral_count = '0;
     for (int n = 0; n < N_NEU; n++) begin
-      if (is_neutral(ring_cand[read_ptr][N_TRK+n].valid, ring_cand[read_ptr][N_TRK+n].ctype) && result_removed[n]) begin
-        neutral_count = neutral_count + COUNT_W'(ring_cand[read_ptr][N_TRK+n].nobj);
+      if (is_neutral(hold_cand[HOLDS-1][N_TRK+n].valid, hold_cand[HOLDS-1][N_TRK+n].ctype) && result_removed[n]) begin
+        neutral_count = neutral_count + COUNT_W'(hold_cand[HOLDS-1][N_TRK+n].nobj);
       end
     end
   end
@@ -442,25 +443,23 @@ module dpf_puppi_lane
   // Output record
   always_ff @(posedge clk) begin
     if (rst) begin
-      read_ptr  <= '0;
       out_valid <= 1'b0;
     end else begin
       out_valid <= record_delay[OUTPUT_DELAY];
-      if (record_delay[OUTPUT_DELAY]) read_ptr <= read_ptr == RING_W'(RING - 1) ? '0 : read_ptr + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (record_delay[OUTPUT_DELAY]) begin
-      out_last <= ring_last[read_ptr];
-      out_region <= ring_region[read_ptr];
-      out_tag <= ring_tag[read_ptr];
-      out_trunc <= ring_trunc[read_ptr];
+      out_last <= hold_last[HOLDS-1];
+      out_region <= hold_region[HOLDS-1];
+      out_tag <= hold_tag[HOLDS-1];
+      out_trunc <= hold_trunc[HOLDS-1];
       out_pileup <= pileup_q;
       for (int c = 0; c < N_CAND; c++) begin
-        out_cand[c] <= ring_cand[read_ptr][c];
+        out_cand[c] <= hold_cand[HOLDS-1][c];
         if (c >= N_TRK && c < N_TRK + N_NEU && is_neutral(
-                ring_cand[read_ptr][c].valid, ring_cand[read_ptr][c].ctype
+                hold_cand[HOLDS-1][c].valid, hold_cand[HOLDS-1][c].ctype
             )) begin
           out_cand[c].pt <= result_pt[c-N_TRK];
           out_cand[c].removed <= result_removed[c-N_TRK];

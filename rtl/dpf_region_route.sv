@@ -32,7 +32,7 @@ module dpf_region_route
     logic [PHI_EXT_W-1:0] ext_phi_span;
   } bounds_t;
 
-  bounds_t bounds[2][N_REGIONS];
+  bounds_t [1:0][N_REGIONS-1:0] bounds;
   logic [N_LINKS-1:0][N_REGIONS-1:0] core;
   logic [N_LINKS-1:0][N_REGIONS-1:0] extended;
   logic [N_LINKS-1:0][N_REGIONS-1:0] home;

@@ -35,11 +35,11 @@ module dpf_sort_merge
     return {pt, ~region, ~slot};
   endfunction
 
-  logic [SLOT_W-1:0] list_slot[N_OUT];
+  logic [N_OUT-1:0][SLOT_W-1:0] list_slot;
   logic [N_OUT-1:0] list_live_q;
-  logic [N_OUT-1:0] in_beats_q[N_REGION_CANDS];
-  logic [IN_COUNT_W-1:0] list_shift_q[N_OUT];
-  logic [LIST_COUNT_W-1:0] in_shift_q[N_REGION_CANDS];
+  logic [N_REGION_CANDS-1:0][N_OUT-1:0] in_beats_q;
+  logic [N_OUT-1:0][IN_COUNT_W-1:0] list_shift_q;
+  logic [N_REGION_CANDS-1:0][LIST_COUNT_W-1:0] in_shift_q;
 
   // Control
   always_ff @(posedge clk) begin

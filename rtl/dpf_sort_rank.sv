@@ -27,14 +27,14 @@ module dpf_sort_rank
 
   logic [2:0] stage_valid;
 
-  dpf_cand_t cand_q[N_CAND];
+  dpf_cand_t [N_CAND-1:0] cand_q;
   logic [N_CAND-1:0] eligible_q;
 
   // Pairwise order, ge_q[i][j] for i < j means candidate i beats candidate j
-  logic [N_CAND-1:0] ge_q[N_CAND];
+  logic [N_CAND-1:0][N_CAND-1:0] ge_q;
 
-  logic [RANK_W-1:0] rank_q[N_CAND];
-  logic keep_q[N_CAND];
+  logic [N_CAND-1:0][RANK_W-1:0] rank_q;
+  logic [N_CAND-1:0] keep_q;
 
   // Control
   always_ff @(posedge clk) begin

@@ -80,10 +80,10 @@ module dpf_sorter
   end
 
   // Lanes
-  logic lane_first_q[LANES];
-  logic [REGION_W-1:0] lane_region_q[LANES];
-  logic [COUNT_W-1:0] lane_trunc_q[LANES];
-  logic [COUNT_W-1:0] lane_pileup_q[LANES];
+  logic [LANES-1:0] lane_first_q;
+  logic [LANES-1:0][REGION_W-1:0] lane_region_q;
+  logic [LANES-1:0][COUNT_W-1:0] lane_trunc_q;
+  logic [LANES-1:0][COUNT_W-1:0] lane_pileup_q;
 
   logic rank_valid[LANES];
   dpf_cand_t rank_cand[LANES][N_REGION_CANDS];
@@ -179,8 +179,8 @@ module dpf_sorter
   );
 
   // Loss sums of the event
-  logic [TRAILER_REGION_W-1:0] region_loss_q[N_REGIONS];
-  logic [TRAILER_REGION_W-1:0] region_kept_q[N_REGIONS];
+  logic [N_REGIONS-1:0][TRAILER_REGION_W-1:0] region_loss_q;
+  logic [N_REGIONS-1:0][TRAILER_REGION_W-1:0] region_kept_q;
   logic [COUNT_W-1:0] regz_sum_q;
   logic [COUNT_W-1:0] pileup_sum_q;
   logic [COUNT_W-1:0] region_trunc_sum_q;
@@ -227,7 +227,7 @@ module dpf_sorter
   end
 
   // Read the list
-  logic [TRAILER_REGION_W-1:0] final_region_q[N_REGIONS];
+  logic [N_REGIONS-1:0][TRAILER_REGION_W-1:0] final_region_q;
   logic [COUNT_W-1:0] final_sum_q;
 
   always_ff @(posedge clk) begin

@@ -37,7 +37,7 @@ module dpf_vertex
   logic [EVENT_ID_W-1:0] mask_id;
 
   // Accumulators
-  logic [SUM_W-1:0] window_sum[BINS];
+  logic [BINS-1:0][SUM_W-1:0] window_sum;
   logic nonzero;
   logic sum_done;
   logic [WINDOW_W-1:0] sum_window;

@@ -24,7 +24,7 @@ module dpf_sorter_chk
     input dpf_cand_t merge_cand[N_REGION_CANDS],
     input dpf_cand_t list_cand[N_OUT],
     input logic [REGION_W-1:0] list_region[N_OUT],
-    input logic [SLOT_W-1:0] list_slot[N_OUT]
+    input logic [N_OUT-1:0][SLOT_W-1:0] list_slot
 );
 
   localparam int unsigned MERGE_LAT = 3;
