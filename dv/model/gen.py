@@ -1211,6 +1211,14 @@ def boundary_random(sc):
     for k in range(slots, done + 30):
         send_spec(sc, k, event(k > done), 0x1400 + k)
     sc.read_counters(sc.slot_start(done + 26) + 20)
+
+    # then other halo widths, none, narrow in eta or wide in phi
+    halo_eta, halo_phi = [(0, 0), (8, 90), (120, 12)][build.n_regions % 3]
+    commit_cycle = sc.commit(sc.slot_start(done + 28), [(0, halo_eta | (halo_phi << 8))])
+    last = sc.slot_of(sc.commit_done(commit_cycle)) + 12
+    for k in range(done + 30, last):
+        send_spec(sc, k, event(True), 0x1400 + k)
+    sc.read_counters(sc.slot_start(last - 4) + 20)
     sc.finish()
 
 
@@ -1236,8 +1244,8 @@ SCENARIOS = {
     "boundary_cases": (boundary_cases, 25, "split links, evicted muons, truncated and outside halo tracks, z0 cut and "
                                            "sort evictions of boundary pairs"),
     "halo_capacity": (halo_capacity, 26, "full halos next to softer home objects, more home objects than places"),
-    "boundary_random": (boundary_random, 27, "random events with most objects within a halo of a boundary, and an "
-                                             "eta boundary from a commit"),
+    "boundary_random": (boundary_random, 27, "random events with most objects within a halo of a boundary, then an "
+                                             "eta boundary and other halo widths from commits"),
 }
 
 
