@@ -389,7 +389,8 @@ neutral hadron of cluster h, slot ``N_TRK`` + ``N_HAD`` + e for the photon of EM
 Every candidate has a position object, which gives its eta and phi: the track for charged hadrons, electrons and
 muon candidates formed with a track, the cluster for photons and neutral hadrons, and the muon for a muon candidate
 without a track. A candidate whose position object is a halo object is a halo candidate, which the sorter drops as a
-duplicate of the candidate that the home region of that object emits. The objects that a candidate represents are
+duplicate of the candidate that the home region of that object emits. A position object outside the sector has no
+home region, so its halo candidates are dropped with no duplicate anywhere. The objects that a candidate represents are
 its position object and the object linked into it (the muon of a muon candidate formed with a track, the EM cluster
 of an electron, the absorbed hadronic cluster of a charged hadron). Its object count is the number of those whose
 home is its region, 0 to 2. So a home candidate never counts a halo object, and a halo candidate counts only the home
@@ -465,10 +466,16 @@ all of these hold:
   and phi) ensures for every pair inside the largest default linking cone (cone_had, 1600, a radius of 40);
 * no object of the particle is truncated in either region;
 * no other object lies inside the linking cones around the particle's objects, so arbitration sees the same
-  candidates in both regions.
+  candidates in both regions;
+* for a photon or neutral hadron of the particle, every charged candidate inside cone_pu around it is held by both
+  regions. The default cone_pu (4096, a radius of 64) reaches past the default halo, so a charged track between 40
+  and 64 counts away can weight the neutral in one region and not in the other.
 
 Outside these conditions the two regions can link differently, and the particle's energy can appear twice or not at
 all. The object balance stays exact in every case, because each object is accounted for in its home region alone.
+At the eta edges of the sector the same rule applies to a pair with one object outside the sector: the outside
+object's region links it as a halo object, so its partner inside the sector is counted as linked across a boundary
+and nothing of the pair is output.
 
 Output frame
 ------------

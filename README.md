@@ -23,7 +23,11 @@ deadline, also across configuration commits. The RTL is hand-written SystemVeril
 
 - Five input links with header, count and end-of-event, per-link short, long and misaligned flags, stray-word
   recovery, and an expected event ID learned from a majority of links.
-- Up to nine regions with a halo and phi wrap, and top-K truncation by pT per object type in canonical order.
+- Up to nine regions with a halo and phi wrap for every object type, and top-K truncation per object type with
+  home objects ahead of halo objects, then by pT in canonical order.
+- Linking across region boundaries: every region links what it holds, a candidate is output only by the home region
+  of its position object, and a home object carried by another region's candidate is counted as linked across a
+  boundary.
 - Particle-flow linking of muons, EM clusters and hadronic clusters to tracks, with deterministic tie-breaks and
   momentum against energy checks from configurable resolution tables.
 - PUPPI-style pile-up weighting with a z0 cut, a fixed-point log of the cone sum and a configurable weight table.
@@ -90,9 +94,6 @@ their reasons in `dv/coverage/exclusions.txt`.
 Failing tests and proofs that stay in the suite are listed in `dv/known_issues.txt`, and the runners report them
 without failing. The rest of the list is here.
 
-- A track at the edge of one region cannot link to its cluster just inside the next region, because clusters are
-  routed to their home region only and a halo track never links. The energy is then output twice, once as the
-  charged hadron and once as a neutral hadron, although the object balance holds.
 - The bounded proof of the sector merge (`formal/dpf_sort_merge.sby`) does not finish within its 300 s limit, so
   the merge order is checked only by the bound checker in simulation.
 - Three mutants (M02, M22, M32) change only a reset value that we argue is never observed at the block's ports.
