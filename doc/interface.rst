@@ -473,9 +473,10 @@ all of these hold:
 
 Outside these conditions the two regions can link differently, and the particle's energy can appear twice or not at
 all. The object balance stays exact in every case, because each object is accounted for in its home region alone.
-At the eta edges of the sector the same rule applies to a pair with one object outside the sector: the outside
-object's region links it as a halo object, so its partner inside the sector is counted as linked across a boundary
-and nothing of the pair is output.
+At the eta edges of the sector the same rule applies to a pair whose track lies just outside the sector: the region
+that holds the track as a halo object links it to the cluster inside the sector, so the cluster is counted as linked
+across a boundary and nothing of the pair is output. With the cluster outside and the track inside, the track's home
+region outputs the candidate and the cluster is counted as outside the sector.
 
 Output frame
 ------------
