@@ -5,7 +5,9 @@ The block has one transaction-level reference model, ``dv/model/dpf_model.py``, 
 specification. It replays the same cycle-level stimulus as the testbench (link words, markers, resets and APB
 accesses) and produces every expected output frame bit exactly. Around a commit it writes one expected frame per
 configuration epoch that the event may carry, and the scoreboard takes the one named by the epoch in the received
-trailer, so every event is compared with the model run under exactly one configuration.
+trailer, so every event is compared with the model run under exactly one configuration. On every event it predicts,
+the model also follows each accepted object by link and index to exactly one fate (an output candidate of its home
+region, or one counted cause) and stops with an error when any object has none or two.
 
 Top-level testbench
 -------------------
@@ -70,6 +72,23 @@ At the end every expected frame must have arrived exactly once. All runs use ran
    * - ``saturation``
      - every object of full events in region 0, exact lost count with a saturated region field
      - 9 regions
+   * - ``boundary_scan``
+     - five kinds of particle (absorbed track, neutral excess, electron, photon excess, muon with track) across every
+       phi boundary, the phi wrap and an eta boundary set up by a commit, both ways round, each compared by the
+       generator with the same particle inside one region
+     - every build
+   * - ``boundary_cases``
+     - a track that links a different cluster in each region, a muon evicted next door, a track truncated at home
+       but kept as a halo track, a halo track from outside the sector, a boundary pair cut by z0, owners evicted in
+       the region and sector sorts, a neutral weighted through the pile-up cone beyond the halo
+     - every build
+   * - ``halo_capacity``
+     - a halo fuller than the places next to a softer home object of each type, and more home objects than places
+     - every build
+   * - ``boundary_random``
+     - random events with most objects within a halo width of a boundary, under the default halo, then after
+       commits of an eta split and of narrow and wide halos
+     - every build
 
 Unit testbenches
 ----------------
