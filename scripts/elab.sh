@@ -1,23 +1,31 @@
 #!/usr/bin/env bash
-# Yosys elaboration: no latch, combinational loop, undriven or multiply driven net
+# Yosys elaboration of the default build: no latch, combinational loop, undriven or multiply driven net
 set -euo pipefail
 cd "$(dirname "$0")/.."
 out=${1:-build/elab}
+log=$out/elab.log
 mkdir -p "$out"
-files=$(grep -v '^//' rtl/dpf.f | grep -v '^$' | tr '\n' ' ')
-log="$out/elab.log"
+files=$(scripts/filelist.sh | tr '\n' ' ')
+
+# read_slang flattens the design, so check follows every loop across module boundaries. Arrays are read
+# as flops rather than memories, and wide multiplexers are cut into 64-bit slices, because check spends
+# time on each edge of a cell in proportion to the width of its ports and took minutes on the memory
+# reads and multiplexers of the lane buffers. Neither step adds or removes a connection between two bits.
+# Dead logic is kept, so check also sees problems that an optimizing flow would remove.
 if ! yosys -l "$log" -q -p "
-  read_slang --top dpf_top ${files};
+  read_slang --no-implicit-memories --top dpf_top $files;
   hierarchy -check -top dpf_top;
-  proc;
+  proc -noopt;
   flatten;
-  opt_clean;
+  techmap -map scripts/elab_split.v t:\$mux t:\$bwmux %u t:\$buf %u r:WIDTH>64 %i;
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr;
   check -assert -noinit -nolatches;
-  tee -o $out/stat.txt stat;
 "; then
   echo "elab: FAILED, see $log"
   exit 1
 fi
-grep -q "Found and reported 0 problems" "$log" || { echo "elab: check report missing"; exit 1; }
+grep -q "Found and reported 0 problems" "$log" || {
+  echo "elab: check report missing from $log"
+  exit 1
+}
 echo "elab: passed (no latch, loop, undriven or multiply driven net)"

@@ -33,7 +33,7 @@ mkdir -p "$sim_dir" "$out/tests" "$out/dat"
 sources() {
   for list in rtl/dpf.f rtl/dpf_chk.f dv/tb/dpf_tb.f; do
     echo "$list"
-    grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*[-+#]' -e '^[[:space:]]*//' "$list"
+    scripts/filelist.sh "$list"
   done
   echo dv/coverage/dpf_cover.sv
 }
