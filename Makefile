@@ -4,13 +4,13 @@ export TMPDIR ?= /tmp
 export LC_ALL := C
 
 BUILD ?= build
-JOBS ?= $(shell nproc)
+export JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 # Shipped builds: name:regions:tracks
 BUILDS := default:6:24 r4:4:24 r5:5:24 r7:7:24 r8:8:24 r9:9:24 t16:6:16 t32:6:32
 
-.PHONY: all lint test elab tables unit top weight regs model-check coverage formal mutants synth clean
+.PHONY: all lint test elab tables unit top weight regs model-test coverage formal mutants synth clean
 
 all: lint test elab
 
@@ -19,19 +19,19 @@ tables:
 	git diff --exit-code rtl/dpf_tables_pkg.sv
 
 lint:
-	scripts/lint.sh $(BUILDS)
+	scripts/lint.sh $(BUILD)/results/lint $(BUILDS)
 
 elab:
 	scripts/elab.sh $(BUILD)/elab
 
 regs:
-	dv/tests/regs/run.sh $(BUILD)/regs
+	dv/tests/regs/run.sh
 
-model-check:
+model-test:
 	$(PYTHON) -m unittest discover -s dv/model -p 'test_*.py'
 
 unit:
-	scripts/run_units.sh $(BUILD)/unit
+	scripts/run_tests.sh $(BUILD) unit
 
 coverage:
 	scripts/run_coverage.sh $(BUILD)/coverage
@@ -40,7 +40,7 @@ formal:
 	scripts/run_formal.sh $(BUILD)/formal
 
 top:
-	scripts/run_tops.sh $(BUILD)
+	scripts/run_tests.sh $(BUILD) top
 
 weight:
 	$(PYTHON) dv/model/weight_accuracy.py

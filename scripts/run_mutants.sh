@@ -30,9 +30,8 @@ fi
 # Test command of a table entry, run from the root of a copy
 test_command() {
   case $1 in
-    top:*) echo "dv/run_top.sh ${1#top:} 6 24" ;;
-    unit:linker | unit:puppi) echo "dv/unit/run_unit.sh ${1#unit:} 24 6" ;;
-    unit:sorter | unit:commit) echo "dv/unit/run_unit2.sh ${1#unit:}" ;;
+    top:*) echo "dv/run_top.sh 6 24 ${1#top:}" ;;
+    unit:*) echo "dv/unit/run_unit.sh ${1#unit:} 6 24" ;;
     *) return 1 ;;
   esac
 }

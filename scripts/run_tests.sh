@@ -1,30 +1,58 @@
 #!/usr/bin/env bash
-# Every self-checking test: register header, model self-checks, unit and top-level testbenches, weight accuracy
-set -uo pipefail
+# Self-checking tests in one job pool: run_tests.sh BUILD [GROUP...], groups unit, top, regs, model-test and weight
+set -euo pipefail
 cd "$(dirname "$0")/.."
-build=${1:-build}
-mkdir -p "$build"
-passed=0
-failed=0
+build=$(realpath -m "${1:-build}")
+shift $(($# > 0 ? 1 : 0))
+groups=" ${*:-unit top regs model-test weight} "
 
-step() {
-  local name=$1
-  shift
-  echo "== $name"
-  if "$@"; then
-    passed=$((passed + 1))
-    echo "== $name: passed"
-  else
-    failed=$((failed + 1))
-    echo "== $name: FAILED"
-  fi
+# Unit benches: bench regions tracks
+units=(
+  "linker 9 32"
+  "sorter 9 32"
+  "linker 6 24"
+  "puppi 6 24"
+  "sorter 6 24"
+  "puppi 9 16"
+  "linker 4 16"
+  "commit 6 24"
+)
+
+# Top-level tests: scenario regions tracks
+mapfile -t tops < <(grep -v -e '^#' -e '^[[:space:]]*$' dv/top_tests.txt)
+[ ${#tops[@]} -gt 0 ] || {
+  echo "no tests in dv/top_tests.txt" >&2
+  exit 1
 }
 
-step regs dv/tests/regs/run.sh "$build/regs"
-step model python3 -m unittest discover -s dv/model -p 'test_*.py'
-step weight python3 dv/model/weight_accuracy.py
-step unit scripts/run_units.sh "$build/unit"
-step top scripts/run_tops.sh "$build"
+# Sizes, most scenarios first
+mapfile -t sizes < <(printf '%s\n' "${tops[@]}" | awk '{ print $2, $3 }' | sort | uniq -c | sort -k1,1nr -s |
+  awk '{ print $2, $3 }')
 
-echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+# Top-level builds, each followed by its scenarios, then the units. The pool starts the first job that is
+# ready, so the scenarios of a finished build go ahead of the jobs listed after them.
+job_list() {
+  if [[ $groups == *" top "* ]]; then
+    for size in "${sizes[@]}"; do
+      read -r regions tracks <<<"$size"
+      build=build_r${regions}_t${tracks}
+      echo "$build - dv/run_top.sh $regions $tracks"
+      for test in "${tops[@]}"; do
+        read -r name test_regions test_tracks <<<"$test"
+        [ "$test_regions $test_tracks" != "$size" ] ||
+          echo "${name}_r${regions}_t${tracks} $build dv/run_top.sh $regions $tracks $name"
+      done
+    done
+  fi
+  if [[ $groups == *" unit "* ]]; then
+    for unit in "${units[@]}"; do
+      read -r bench regions tracks <<<"$unit"
+      echo "${bench}_r${regions}_t${tracks} - dv/unit/run_unit.sh $bench $regions $tracks"
+    done
+  fi
+  for target in regs model-test weight; do
+    [[ $groups != *" $target "* ]] || echo "$target - make --no-print-directory $target"
+  done
+}
+
+job_list | BUILD_DIR=$build BUILD_JOBS=1 scripts/run_jobs.sh "$build/results/test"
