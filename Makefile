@@ -10,7 +10,7 @@ PYTHON ?= python3
 # Shipped builds: name:regions:tracks
 BUILDS := default:6:24 r4:4:24 r5:5:24 r7:7:24 r8:8:24 r9:9:24 t16:6:16 t32:6:32
 
-.PHONY: all lint test elab tables unit top weight regs model-check coverage formal mutants synth clean
+.PHONY: all lint test elab tables unit top weight regs model-check coverage formal mutants synth pnr gl clean
 
 all: lint test elab
 
@@ -53,6 +53,18 @@ mutants:
 
 synth:
 	syn/run_synth.sh $(BUILD)/synth
+
+# Units laid out by make pnr, one at a time (names from syn/config.mk)
+PNR_UNITS ?= deskew_fifo
+
+pnr:
+	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+
+# Gate-level checks of the netlist from make synth
+GL_NETLIST ?= $(BUILD)/synth/results/asap7/dpf_top/base/1_2_yosys.v
+
+gl:
+	dv/gl/run_gl.sh $(GL_NETLIST) $(BUILD)/gl
 
 clean:
 	rm -rf $(BUILD)

@@ -20,17 +20,26 @@ if ! [[ $regions =~ ^[0-9]+$ && $tracks =~ ^[0-9]+$ ]] ||
   exit 2
 fi
 
-# Test builds use a short orbit
-orbit_bx=72
+# Test builds use a short orbit unless ORBIT_BX is given
+orbit_bx=${ORBIT_BX:-72}
+if ! [[ $orbit_bx =~ ^[0-9]+$ ]] || [ "$orbit_bx" -lt 12 ] || [ "$orbit_bx" -gt 4095 ]; then
+  echo "ERROR: ORBIT_BX must be 12 to 4095" >&2
+  exit 2
+fi
 
 # Overrides for bench bring-up and debug
 build_root=${BUILD_DIR:-$root/build}
 rtl_list=${RTL_F:-rtl/dpf.f}
+# A gate-level netlist has none of the modules the checkers bind to, so CHK_F may be set empty
+chk_list=${CHK_F-rtl/dpf_chk.f}
 generator=${DPF_GEN:-python3 dv/model/gen.py}
 seed=${SEED:-1}
 sim_args=${SIM_ARGS:-}
 
 build=r${regions}_t${tracks}
+if [ "$orbit_bx" -ne 72 ]; then
+  build=${build}_o${orbit_bx}
+fi
 test_out=$build_root/tests/$build/$name
 sim_dir=$build_root/sim/$build
 binary=$sim_dir/Vdpf_tb_top
@@ -38,7 +47,7 @@ binary=$sim_dir/Vdpf_tb_top
 # Test files
 mkdir -p "$(dirname "$test_out")"
 rm -f "$test_out.stim" "$test_out.exp" "$test_out/$name.stim" "$test_out/$name.exp"
-$generator --test "$name" --regions "$regions" --tracks "$tracks" --out "$test_out"
+$generator --test "$name" --regions "$regions" --tracks "$tracks" --orbit "$orbit_bx" --out "$test_out"
 if [ -f "$test_out.stim" ] && [ -f "$test_out.exp" ]; then
   stim=$test_out.stim
   exp=$test_out.exp
@@ -52,7 +61,7 @@ fi
 
 # Build once per size, rebuilt when a source is newer than the binary
 sources() {
-  for list in "$rtl_list" rtl/dpf_chk.f dv/tb/dpf_tb.f; do
+  for list in "$rtl_list" $chk_list dv/tb/dpf_tb.f; do
     echo "$list"
     grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*[-+#]' -e '^[[:space:]]*//' "$list"
   done
@@ -80,7 +89,7 @@ mkdir -p "$sim_dir"
       --x-assign unique --x-initial unique --timescale 1ns/1ps \
       --top-module dpf_tb_top \
       -GN_REGIONS="$regions" -GN_TRK="$tracks" -GORBIT_BX="$orbit_bx" \
-      -f "$rtl_list" -f rtl/dpf_chk.f -f dv/tb/dpf_tb.f \
+      -f "$rtl_list" ${chk_list:+-f "$chk_list"} -f dv/tb/dpf_tb.f \
       --Mdir "$sim_dir/obj" -o "$binary" >"$sim_dir/build.log" 2>&1 || {
       cat "$sim_dir/build.log" >&2
       echo "ERROR: build failed, see $sim_dir/build.log" >&2

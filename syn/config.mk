@@ -26,3 +26,25 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
+
+# Layout
+# UNIT selects one flat-ported block for make pnr, and the full design is laid out with UNIT empty
+UNIT ?=
+unit_deskew_fifo = dpf_deskew_fifo WIDTH 71 DEPTH 17
+unit_commit_engine = dpf_commit_engine N_REGIONS 6
+unit_apb_regs = dpf_apb_regs N_REGIONS 6 N_TRK 24 N_HAD 16 N_EM 12 N_MU 4 ORBIT_BX 3564
+unit_crc32 = dpf_crc32
+unit_region_sorter = dpf_region_sorter DEPTH 24 INSERTS 2
+unit_sort_rank = dpf_sort_rank N_CAND 56
+unit_sort_merge = dpf_sort_merge SLOT_W 6
+unit_linker_lane = dpf_linker_lane N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
+unit_puppi_lane = dpf_puppi_lane N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
+
+ifneq ($(UNIT),)
+  ifeq ($(unit_$(UNIT)),)
+    $(error unknown UNIT $(UNIT))
+  endif
+  export DESIGN_NAME = $(firstword $(unit_$(UNIT)))
+  export DESIGN_NICKNAME = $(UNIT)
+  export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(unit_$(UNIT))),$(unit_$(UNIT)))
+endif

@@ -1,11 +1,73 @@
 # 440 MHz, ASAP7 units are picoseconds
-current_design dpf_top
-
 set clk_period 2273
+
+current_design $::env(DESIGN_NAME)
 create_clock -name clk -period $clk_period [get_ports clk]
 
-set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max [expr {$clk_period * 0.30}] -clock clk $inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock clk $inputs
-set_output_delay -max [expr {$clk_period * 0.30}] -clock clk [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock clk [all_outputs]
+# Port budgets in fractions of the period
+set in_max [expr {$clk_period * 0.30}]
+set in_min [expr {$clk_period * 0.05}]
+set out_max [expr {$clk_period * 0.30}]
+set out_min [expr {-$clk_period * 0.03}]
+
+# Every input is driven by a flop on clk outside the block, through at most a buffer chain and some
+# wire, so 30% of the period is left to the driver and 5% is the fastest it can change (its
+# clock-to-q alone). Every output is captured by a flop on clk. The capturing side may add 30% of
+# logic and wire before its setup, and may see its clock up to 3% late, which is the negative
+# minimum (an output must not change sooner than that after the edge).
+proc port_group {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    set ports [concat $ports [get_ports -quiet $pattern]]
+  }
+  return $ports
+}
+
+# Links and markers
+# From the output register of the link deserializers and the timing distribution
+set link_inputs [port_group {link_valid* link_eoe* link_data* bx_marker orbit_marker}]
+
+# Register bus
+# From the APB interconnect, which registers its select and address before the slave
+set apb_inputs [port_group {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
+
+# Resets
+# Both resets are synchronous and come from a reset synchronizer flop on clk, so they are timed as
+# ordinary data inputs. The flow builds their buffer tree during placement.
+set reset_inputs [port_group {rst rst_core rst_apb}]
+
+# Unit inputs
+# A unit laid out on its own takes every other input from the register stage of the unit before it
+set unit_inputs [delete_from_list [all_inputs] \
+  [concat [get_ports clk] $link_inputs $apb_inputs $reset_inputs]]
+
+foreach group {link_inputs apb_inputs reset_inputs unit_inputs} {
+  set ports [set $group]
+  if {[llength $ports] > 0} {
+    set_input_delay -max $in_max -clock clk $ports
+    set_input_delay -min $in_min -clock clk $ports
+    set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $ports
+  }
+}
+
+# Output stream
+# Captured by the input register of the output serializer
+set stream_outputs [port_group {out_valid out_first out_last out_data*}]
+
+# Register bus and interrupt
+# prdata, pready and pslverr return to the APB interconnect, whose read mux sits before its capture
+# flop, and irq goes to the interrupt controller, which registers it
+set apb_outputs [port_group {prdata* pready pslverr irq}]
+
+# Unit outputs
+# A unit laid out on its own drives every other output into the unit after it
+set unit_outputs [delete_from_list [all_outputs] [concat $stream_outputs $apb_outputs]]
+
+foreach group {stream_outputs apb_outputs unit_outputs} {
+  set ports [set $group]
+  if {[llength $ports] > 0} {
+    set_output_delay -max $out_max -clock clk $ports
+    set_output_delay -min $out_min -clock clk $ports
+    set_load 2.0 $ports
+  }
+}

@@ -1,0 +1,34 @@
+# Per-corner timing and routing completeness of a finished layout, read by syn/pnr_report.py
+source $::env(SCRIPTS_DIR)/load.tcl
+set stage [expr {[info exists ::env(CHECK_STAGE)] ? $::env(CHECK_STAGE) : "6_final"}]
+load_design $stage.odb $stage.sdc
+set_propagated_clock [all_clocks]
+if {[file exists $::env(RESULTS_DIR)/$stage.spef]} {
+  read_spef $::env(RESULTS_DIR)/$stage.spef
+  puts "parasitics spef"
+} else {
+  estimate_parasitics -placement
+  puts "parasitics placement"
+}
+
+# Worst slack per corner
+foreach corner $::env(CORNERS) {
+  puts [format "slack %s setup %.1f" $corner [sta::worst_slack -max -corner $corner]]
+  puts [format "slack %s hold %.1f" $corner [sta::worst_slack -min -corner $corner]]
+}
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+    if {$unrouted <= 10} {
+      puts "unrouted [$net getName]"
+    }
+  }
+}
+puts "unrouted nets $unrouted"
