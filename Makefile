@@ -55,7 +55,7 @@ synth:
 	syn/run_synth.sh $(BUILD)/synth
 
 # Units laid out by make pnr, one at a time (names from syn/config.mk)
-PNR_UNITS ?= deskew_fifo
+PNR_UNITS ?= crc32 deskew_fifo region_sorter
 
 pnr:
 	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)

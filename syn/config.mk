@@ -28,13 +28,16 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 
 # Layout
-# UNIT selects one flat-ported block for make pnr, and the full design is laid out with UNIT empty
+# UNIT selects one flat-ported unit for make pnr, given as its module and then its parameters. Units
+# over about 30,000 cells are not laid out (synthesized default sizes): apb_regs 37,995 cells,
+# commit_engine 78,279, sort_rank and sort_merge did not finish synthesis in 30 minutes, and the
+# lanes carry both configuration banks on more than 10,000 ports.
 UNIT ?=
-unit_deskew_fifo = dpf_deskew_fifo WIDTH 71 DEPTH 17
-unit_commit_engine = dpf_commit_engine N_REGIONS 6
-unit_apb_regs = dpf_apb_regs N_REGIONS 6 N_TRK 24 N_HAD 16 N_EM 12 N_MU 4 ORBIT_BX 3564
 unit_crc32 = dpf_crc32
+unit_deskew_fifo = dpf_deskew_fifo WIDTH 71 DEPTH 17
 unit_region_sorter = dpf_region_sorter DEPTH 24 INSERTS 2
+unit_apb_regs = dpf_apb_regs N_REGIONS 6 N_TRK 24 N_HAD 16 N_EM 12 N_MU 4 ORBIT_BX 3564
+unit_commit_engine = dpf_commit_engine N_REGIONS 6
 unit_sort_rank = dpf_sort_rank N_CAND 56
 unit_sort_merge = dpf_sort_merge SLOT_W 6
 unit_linker_lane = dpf_linker_lane N_TRK 24 N_HAD 16 N_EM 12 N_MU 4

@@ -2,7 +2,12 @@
 set clk_period 2273
 
 current_design $::env(DESIGN_NAME)
-create_clock -name clk -period $clk_period [get_ports clk]
+if {[llength [get_ports -quiet clk]] > 0} {
+  create_clock -name clk -period $clk_period [get_ports clk]
+} else {
+  # A combinational unit is timed on a virtual clock, between the flops of the unit around it
+  create_clock -name clk -period $clk_period
+}
 
 # Port budgets in fractions of the period
 set in_max [expr {$clk_period * 0.30}]
@@ -39,7 +44,7 @@ set reset_inputs [port_group {rst rst_core rst_apb}]
 # Unit inputs
 # A unit laid out on its own takes every other input from the register stage of the unit before it
 set unit_inputs [delete_from_list [all_inputs] \
-  [concat [get_ports clk] $link_inputs $apb_inputs $reset_inputs]]
+  [concat [get_ports -quiet clk] $link_inputs $apb_inputs $reset_inputs]]
 
 foreach group {link_inputs apb_inputs reset_inputs unit_inputs} {
   set ports [set $group]
