@@ -16,14 +16,24 @@ if ! [[ $regions =~ ^[0-9]+$ && $tracks =~ ^[0-9]+$ ]] ||
   exit 2
 fi
 
-# Test builds use a short orbit
-orbit_bx=72
+# Test builds use a short orbit unless ORBIT_BX is given
+orbit_bx=${ORBIT_BX:-72}
+if ! [[ $orbit_bx =~ ^[0-9]+$ ]] || [ "$orbit_bx" -lt 12 ] || [ "$orbit_bx" -gt 4095 ]; then
+  echo "ERROR: ORBIT_BX must be 12 to 4095" >&2
+  exit 2
+fi
 size=r${regions}_t${tracks}
+if [ "$orbit_bx" -ne 72 ]; then
+  size=${size}_o${orbit_bx}
+fi
 build_root=$(realpath -m "${BUILD_DIR:-build}")
 binary=$build_root/sim/$size/Vdpf_tb_top
 
+# A gate-level netlist has none of the modules that the checkers bind to, so CHK_F may be set empty
+rtl_list=${RTL_F:-rtl/dpf.f}
+chk_list=${CHK_F-rtl/dpf_chk.f}
 dv/build_sim.sh "$build_root/sim/$size" dpf_tb_top -GN_REGIONS="$regions" -GN_TRK="$tracks" \
-  -GORBIT_BX="$orbit_bx" -f rtl/dpf.f -f rtl/dpf_chk.f -f dv/tb/dpf_tb.f
+  -GORBIT_BX="$orbit_bx" -f "$rtl_list" ${chk_list:+-f "$chk_list"} -f dv/tb/dpf_tb.f
 
 result=0
 for name in "$@"; do
