@@ -28,6 +28,8 @@ module dpf_config_chk
 
   localparam int unsigned ORBIT_CYCLES = ORBIT_BX * BX_CYCLES;
   localparam int unsigned SINCE_W = $clog2(ORBIT_CYCLES + 1);
+  localparam int unsigned COMMIT_BOUND = CFG_WORDS + ORBIT_CYCLES;
+  localparam int unsigned WAITED_W = $clog2(COMMIT_BOUND + 1);
 
   logic [1:0][7:0] inflight;
   logic [SINCE_W-1:0] since_flip;
@@ -61,6 +63,17 @@ module dpf_config_chk
       flipped <= 1'b1;
     end else if (since_flip != SINCE_W'(ORBIT_CYCLES)) begin
       since_flip <= since_flip + 1'b1;
+    end
+  end
+
+  // Cycles of a pending commit since the inactive bank emptied
+  logic [WAITED_W-1:0] waited;
+
+  always_ff @(posedge clk) begin
+    if (rst_core || phase == COMMIT_IDLE || (phase == COMMIT_DRAIN && inflight[!active_bank] != 0)) begin
+      waited <= '0;
+    end else if (waited != WAITED_W'(COMMIT_BOUND)) begin
+      waited <= waited + 1'b1;
     end
   end
 
@@ -126,6 +139,11 @@ module dpf_config_chk
   ) != COMMIT_IDLE) |-> $stable(
       shadow
   ));
+
+  // A commit ends within the copy and one orbit once the inactive bank is empty
+  a_commit_bound :
+  assert property (@(posedge clk) disable iff (rst_core || rst_apb) phase != COMMIT_IDLE |->
+                   waited < WAITED_W'(COMMIT_BOUND));
 
   // In-flight bookkeeping
   a_no_underflow :

@@ -21,7 +21,9 @@ module dpf_sorter_chk
     input logic [LANES-1:0] launch,
     input logic merge_start,
     input logic merge_first,
+    input logic [REGION_W-1:0] merge_region,
     input dpf_cand_t merge_cand[N_REGION_CANDS],
+    input logic [SLOT_W-1:0] merge_slot[N_REGION_CANDS],
     input dpf_cand_t list_cand[N_OUT],
     input logic [REGION_W-1:0] list_region[N_OUT],
     input logic [SLOT_W-1:0] list_slot[N_OUT]
@@ -63,6 +65,76 @@ module dpf_sorter_chk
   ) |-> list_count == $past(
       expected_count, MERGE_LAT
   ));
+
+  // Merge result
+  // A live entry's rank is its place plus the incoming entries that beat it, because a_list_order keeps the list in
+  // strict order. Entries ranked below N_OUT must sit at their rank, and with a_list_count no place is left for a
+  // lost or doubled entry.
+  localparam int unsigned KEY_W = PT_W + REGION_W + SLOT_W;
+  localparam int unsigned RANK_W = $clog2(N_OUT + N_REGION_CANDS);
+  localparam int unsigned PLACE_W = $clog2(N_OUT);
+
+  logic [KEY_W-1:0] list_key[N_OUT];
+  logic [KEY_W-1:0] merge_key[N_REGION_CANDS];
+  logic list_kept_q[N_OUT];
+  logic [RANK_W-1:0] list_rank_q[N_OUT];
+  logic [KEY_W-1:0] list_key_q[N_OUT];
+  logic merge_kept_q[N_REGION_CANDS];
+  logic [RANK_W-1:0] merge_rank_q[N_REGION_CANDS];
+  logic [KEY_W-1:0] merge_key_q[N_REGION_CANDS];
+
+  always_comb begin
+    for (int unsigned p = 0; p < N_OUT; p++) begin
+      list_key[p] = {list_cand[p].pt, ~list_region[p], ~list_slot[p]};
+    end
+    for (int unsigned j = 0; j < N_REGION_CANDS; j++) begin
+      merge_key[j] = {merge_cand[j].pt, ~merge_region, ~merge_slot[j]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_start) begin
+      for (int unsigned p = 0; p < N_OUT; p++) begin
+        logic [RANK_W-1:0] rank;
+        rank = RANK_W'(p);
+        for (int unsigned j = 0; j < N_REGION_CANDS; j++) begin
+          rank = rank + RANK_W'(merge_cand[j].valid && merge_key[j] > list_key[p]);
+        end
+        list_kept_q[p] <= !merge_first && list_cand[p].valid && rank < RANK_W'(N_OUT);
+        list_rank_q[p] <= rank;
+        list_key_q[p]  <= list_key[p];
+      end
+      for (int unsigned j = 0; j < N_REGION_CANDS; j++) begin
+        logic [RANK_W-1:0] rank;
+        rank = '0;
+        for (int unsigned p = 0; p < N_OUT; p++) begin
+          rank = rank + RANK_W'(!merge_first && list_cand[p].valid && list_key[p] > merge_key[j]);
+        end
+        for (int unsigned k = 0; k < N_REGION_CANDS; k++) begin
+          rank = rank + RANK_W'(merge_cand[k].valid && merge_key[k] > merge_key[j]);
+        end
+        merge_kept_q[j] <= merge_cand[j].valid && rank < RANK_W'(N_OUT);
+        merge_rank_q[j] <= rank;
+        merge_key_q[j]  <= merge_key[j];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < N_OUT; p++) begin : g_list_kept
+    a_list_kept :
+    assert property (@(posedge clk) disable iff (rst) $past(
+        merge_start, MERGE_LAT
+    ) && list_kept_q[p] |-> list_cand[list_rank_q[p][PLACE_W-1:0]].valid &&
+        list_key[list_rank_q[p][PLACE_W-1:0]] == list_key_q[p]);
+  end
+
+  for (genvar j = 0; j < N_REGION_CANDS; j++) begin : g_merge_kept
+    a_merge_kept :
+    assert property (@(posedge clk) disable iff (rst) $past(
+        merge_start, MERGE_LAT
+    ) && merge_kept_q[j] |-> list_cand[merge_rank_q[j][PLACE_W-1:0]].valid &&
+        list_key[merge_rank_q[j][PLACE_W-1:0]] == merge_key_q[j]);
+  end
 
   // Region order: pT down, then slot up, kept entries first
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -120,7 +192,9 @@ bind dpf_sorter dpf_sorter_chk #(
     .launch(launch),
     .merge_start(merge_start),
     .merge_first(merge_first),
+    .merge_region(merge_region),
     .merge_cand(rank_cand[merge_lane]),
+    .merge_slot(rank_slot[merge_lane]),
     .list_cand(list_cand),
     .list_region(list_region),
     .list_slot(u_merge.list_slot)
