@@ -18,6 +18,8 @@ module dpf_event_builder_chk
     input logic [N_LINKS-1:0][5:0] push_index,
     input logic [N_LINKS-1:0] drop,
     input logic [N_LINKS-1:0] drop_parity,
+    input logic [N_LINKS-1:0] header_seen,
+    input logic [N_LINKS-1:0] header_taken,
 
     input logic [N_LINKS-1:0] fifo_pop,
     input logic [N_LINKS-1:0] fifo_valid,
@@ -100,6 +102,12 @@ module dpf_event_builder_chk
                      slot_cycle <= LATE_DEADLINE);
     a_push_when_running :
     assert property (@(posedge clk) disable iff (rst) push[l] || drop[l] |-> running);
+
+    // Window bookkeeping only holds headers seen while slots run
+    a_header_seen_running :
+    assert property (@(posedge clk) disable iff (rst) header_seen[l] |-> running);
+    a_header_taken_seen :
+    assert property (@(posedge clk) disable iff (rst) header_taken[l] |-> header_seen[l]);
   end
 
   // Event ID learning
@@ -136,6 +144,20 @@ bind dpf_event_builder dpf_event_builder_chk u_event_builder_chk (
     .push_index(rx_push_index),
     .drop(rx_drop),
     .drop_parity(rx_drop_parity),
+    .header_seen({
+      gen_link[4].u_rx.header_seen_q,
+      gen_link[3].u_rx.header_seen_q,
+      gen_link[2].u_rx.header_seen_q,
+      gen_link[1].u_rx.header_seen_q,
+      gen_link[0].u_rx.header_seen_q
+    }),
+    .header_taken({
+      gen_link[4].u_rx.header_taken_q,
+      gen_link[3].u_rx.header_taken_q,
+      gen_link[2].u_rx.header_taken_q,
+      gen_link[1].u_rx.header_taken_q,
+      gen_link[0].u_rx.header_taken_q
+    }),
     .fifo_pop(fifo_pop),
     .fifo_valid(fifo_valid),
     .head_parity({
