@@ -83,6 +83,103 @@ Coverage, formal and mutants
 
 ``make coverage`` merges line and block coverage of all scenarios at the default build and checks the cover points
 of ``dv/coverage/dpf_cover.sv`` (commits applied, rejected and refused, each link flag, the timing flag, lost
-objects, back-to-back frames, resets in a frame and at a slot start). ``make formal`` proves the deskew FIFO, the
-region sorter and the commit engine at small sizes with SymbiYosys. ``make mutants`` plants each fault of
+objects, back-to-back frames, resets in a frame and at a slot start). ``make mutants`` plants each fault of
 ``mutants/table.csv`` in a copy of the RTL and runs the test named in its row.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` runs every SymbiYosys job in ``formal/`` with a limit of 300 s each. A job passes only when its
+proof or cover run ends in PASS, so a time-out or an undecided induction fails the target just as a counterexample
+does. Every proof below is unbounded: abc pdr finds its own invariant, and the k-induction jobs carry helper
+assertions on internal state (the merge pipeline registers, the copy index) that the same run proves.
+
+.. list-table:: Formal jobs
+   :header-rows: 1
+
+   * - Job
+     - What is proved
+     - Engine
+     - Model
+     - Time
+   * - ``dpf_deskew_fifo``
+     - the count, no overflow or underflow, and a tracked word leaves in order, once
+     - abc pdr
+     - 2-bit words, 5 entries
+     - 2 s
+   * - ``dpf_region_sorter``
+     - sorted entries, the count, the place of a tracked object, every home object stored or flagged lost
+     - abc pdr
+     - 4 entries, 3-bit pT
+     - 3 s
+   * - ``dpf_commit_engine``
+     - flips only at a boundary and at least one orbit apart, the epoch steps with the flip, drain and orbit wait end
+       when they should, no event in flight on the inactive bank during copy and orbit wait, a pending commit is idle
+       again within ``CFG_WORDS`` + one orbit (322 cycles here) of the first cycle in which the inactive bank holds no
+       event, and a live bank changes only after a copy cycle in which it was inactive and held by no event in flight
+     - smtbmc yices, k-induction depth 3
+     - reduced package, ``ORBIT_BX`` = 6 (66 cycles), at most 8 events in flight, CRC cut free
+     - 2 s
+   * - ``dpf_sort_merge``
+     - the list is in strict key order with live entries first, holds min(old + incoming, ``N_OUT``) entries, and a
+       marked incoming entry sits at its rank while that is below ``N_OUT`` and is gone after
+     - smtbmc yices, k-induction depth 4
+     - reduced package, 6 list entries, 3 incoming
+     - 20 s
+   * - ``dpf_sort_merge_cover``
+     - a full list with a marked entry that fell off, and one at the last place, are both reachable
+     - smtbmc yices, cover depth 16
+     - as ``dpf_sort_merge``
+     - 8 s
+
+Times are wall-clock on the shared build machine. At full size the commit bound is 256 + 11 x ``ORBIT_BX`` cycles
+(39,460 with 3564 bunch crossings per orbit), counted from the first cycle with the inactive bank empty, which is the
+cycle after the last event on it ends.
+
+The sector merge and the commit engine are proved on the shipped modules read with a reduced stand-in for
+``dpf_pkg`` (``formal/dpf_pkg_merge.sv`` and ``formal/dpf_pkg_commit.sv``), because the 64 by 32 comparators of the
+full list and the 5,000-bit live banks with their word map do not decide in time. The merge model leaves out the
+following:
+
+* the sizes, 6 list entries and 3 incoming instead of 64 and 32, with 2-bit pT, region number and slot instead of
+  16, 4 and 6 bits, so at most four regions merge into an event;
+* the candidate fields other than valid and pT, which travel in the same OR of the place stage as pT;
+* the sorter around the merge, which is replaced by assumptions: merges at least three cycles apart with the region
+  and its number held, a region used at most once per event, and each ranked region in strict (pT, slot) order.
+
+Any incoming entry may be marked, so the marked-entry property together with the list size says that after every
+merge the list holds exactly the ``N_OUT`` best entries of the event, each once. In the commit model each live bank
+holds one bit per configuration word, so the 256-cycle copy and the choice of bank are those of the RTL while the
+word map is not. The timing unit is replaced by a free-running orbit counter, and slot starts and event ends are free
+within the in-flight limit, which covers any event latency.
+
+The bound checkers carry the same properties as concurrent assertions, so every top-level and unit test checks them
+at full size:
+
+.. list-table:: Assertions of the proved properties
+   :header-rows: 1
+
+   * - Proof
+     - Assertions
+   * - sector merge order and size
+     - ``a_list_order``, ``a_list_count`` (``dpf_sorter_chk``)
+   * - sector merge keeps every entry once
+     - ``a_list_kept``, ``a_merge_kept`` (``dpf_sorter_chk``)
+   * - commit bound
+     - ``a_commit_bound`` (``dpf_config_chk``)
+   * - copy never writes a bank in use
+     - ``a_copy_not_active_a``, ``a_copy_not_active_b`` (``dpf_config_chk``)
+
+Mutants
+~~~~~~~
+
+A mutant is killed when the test of its row fails after a good build, whether through the scoreboard, a bound
+checker assertion or the testbench's cycle watchdog. A build error or a wall-clock time-out is never a kill, and a
+kill counts only where the unmutated design passes the same test. A survivor gets a new test, an eqy proof of
+equivalence, or a line in ``dv/known_issues.txt``, and at most two survivors may be waived in ``mutants/waivers.csv``
+with a written argument.
+
+M32 sets the header-seen flag of a link receiver at reset. The flag is cleared as the timing unit runs through its
+first slot after locking, before any header is examined, so the fault never reaches the ports. It is killed by
+``a_header_seen_running`` in ``dpf_event_builder_chk``, which asserts that a receiver holds a seen header only while
+slots run, and fires in the first cycle after reset.

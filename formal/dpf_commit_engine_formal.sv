@@ -1,9 +1,10 @@
-// Formal wrapper of dpf_commit_engine
+// Formal wrapper of dpf_commit_engine, read with the reduced package
 module dpf_commit_engine_formal
   import dpf_pkg::*;
 #(
-    parameter int unsigned ORBIT_CYCLES = 24,
-    parameter int unsigned MAX_INFLIGHT = 8) (
+    parameter int unsigned ORBIT_BX = 6,
+    parameter int unsigned MAX_INFLIGHT = 8
+) (
     input logic clk,
     input logic rst_core,
     input logic rst_apb,
@@ -16,6 +17,7 @@ module dpf_commit_engine_formal
     input logic [CFG_ADDR_W-1:0] live_index
 );
 
+  localparam int unsigned ORBIT_CYCLES = ORBIT_BX * BX_CYCLES;
   localparam int unsigned ORBIT_W = $clog2(ORBIT_CYCLES);
   localparam int unsigned SINCE_W = $clog2(ORBIT_CYCLES + 1);
 
@@ -61,16 +63,14 @@ module dpf_commit_engine_formal
   initial started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
 
-  // Orbit
+  // Orbit and events
   // The engine sees the orbit only through orbit_pre, so a short orbit proves the same and keeps the counters small.
-  // The boundary comes once per orbit. Slot starts and event ends are left free apart from the in-flight limits,
-  // which covers any latency and any reset of the timing unit.
+  // Slot starts and event ends are left free apart from the in-flight limit, which covers any event latency.
   logic [ORBIT_W-1:0] orbit_count;
   initial orbit_count = '0;
   always_ff @(posedge clk) orbit_count <= (orbit_count == ORBIT_W'(ORBIT_CYCLES - 1)) ? '0 : orbit_count + 1'b1;
   assign orbit_pre = orbit_count == ORBIT_W'(ORBIT_CYCLES - 1);
 
-  // Reference in-flight counts
   logic [3:0] inflight[2];
   always_ff @(posedge clk) begin
     for (int b = 0; b < 2; b++) begin
@@ -83,35 +83,61 @@ module dpf_commit_engine_formal
   always_comb begin
     if (!started) assume (rst_core);
     if (event_done) assume (inflight[event_bank] != '0);
-    if (slot_start) assume (inflight[0] + inflight[1] < 4'(MAX_INFLIGHT));
+    if (slot_start) assume (5'(inflight[0]) + 5'(inflight[1]) < 5'(MAX_INFLIGHT));
+  end
+
+  // Commit time
+  // We count from the first cycle in which a pending commit finds the inactive bank empty. The copy takes CFG_WORDS
+  // cycles and the wait for the boundary less than an orbit, so the engine is idle again within BOUND cycles.
+  localparam int unsigned BOUND = CFG_WORDS + ORBIT_CYCLES;
+  localparam int unsigned WAITED_W = $clog2(BOUND + 1);
+
+  logic [WAITED_W-1:0] waited;
+
+  always_ff @(posedge clk) begin
+    if (rst_core || phase == COMMIT_IDLE || (phase == COMMIT_DRAIN && inflight[!active_bank] != '0)) begin
+      waited <= '0;
+    end else if (waited != WAITED_W'(BOUND)) begin
+      waited <= waited + 1'b1;
+    end
   end
 
   // History
+  logic checked;
   logic active_q;
   logic [EPOCH_W-1:0] epoch_q;
   logic orbit_pre_q;
-  logic rst_core_q;
   logic abort_q;
   dpf_commit_phase_e phase_q;
   logic [3:0] inflight_q[2];
-  logic flipped;
-  logic [SINCE_W-1:0] since_flip;
+  dpf_cfg_t bank_a_q;
+  dpf_cfg_t bank_b_q;
 
+  initial checked = 1'b0;
   always_ff @(posedge clk) begin
+    checked <= started && !rst_core;
     active_q <= active_bank;
     epoch_q <= epoch;
     orbit_pre_q <= orbit_pre;
-    rst_core_q <= rst_core;
     abort_q <= rst_core || rst_apb;
     phase_q <= phase;
     inflight_q <= inflight;
+    bank_a_q <= bank_a;
+    bank_b_q <= bank_b;
   end
+
+  // Cycles since the last flip, where the return to bank A at a core reset is no flip
+  logic flip;
+  logic flipped;
+  logic [SINCE_W-1:0] since_flip;
+
+  assign flip = checked && active_bank != active_q;
 
   always_ff @(posedge clk) begin
     if (rst_core) begin
       flipped <= 1'b0;
       since_flip <= '0;
-    end else if (active_bank != active_q) begin
+    end else if (flip) begin
       flipped <= 1'b1;
       since_flip <= SINCE_W'(1);
     end else if (since_flip != SINCE_W'(ORBIT_CYCLES)) begin
@@ -121,23 +147,47 @@ module dpf_commit_engine_formal
 
   // Properties
   always_comb begin
-    if (started && !rst_core_q) begin
-      // Flips only at the boundary, at most one per orbit
-      if (active_bank != active_q) assert (orbit_pre_q);
-      if (active_bank != active_q && flipped) assert (since_flip == SINCE_W'(ORBIT_CYCLES));
-
-      // Epoch moves with the flip only
-      assert ((epoch != epoch_q) == (active_bank != active_q));
-      if (epoch != epoch_q) assert (epoch == epoch_q + 1'b1);
-
-      // The copy and the orbit wait see no event in flight on the inactive bank
-      if (phase == COMMIT_COPY || phase == COMMIT_ORBIT) assert (inflight[!active_bank] == '0);
+    if (checked) begin
+      // Flips only at the boundary, at most one per orbit, and the epoch moves with them
+      if (flip) assert (orbit_pre_q);
+      if (flip && flipped) assert (since_flip == SINCE_W'(ORBIT_CYCLES));
+      assert ((epoch != epoch_q) == flip);
+      if (flip) assert (epoch == epoch_q + 1'b1);
 
       // Progress once the inactive bank has drained, and the orbit wait ends at the boundary
       if (!abort_q && phase_q == COMMIT_DRAIN && inflight_q[!active_q] == '0) assert (phase == COMMIT_COPY);
       if (!abort_q && phase_q == COMMIT_ORBIT && orbit_pre_q) assert (phase == COMMIT_IDLE);
       if (!abort_q && phase_q == COMMIT_COPY) assert (phase != COMMIT_DRAIN);
 
+      // A bank changes only after a copy cycle in which it was inactive and held by no event in flight. A slot
+      // starting in that cycle took the other bank.
+      if (bank_a != bank_a_q) assert (phase_q == COMMIT_COPY && active_q && inflight_q[0] == '0);
+      if (bank_b != bank_b_q) assert (phase_q == COMMIT_COPY && !active_q && inflight_q[1] == '0);
+    end
+    if (started && !rst_core) begin
+      // The copy and the orbit wait see no event in flight on the inactive bank
+      if (phase == COMMIT_COPY || phase == COMMIT_ORBIT) assert (inflight[!active_bank] == '0);
+
+      // A pending commit ends within BOUND cycles of the inactive bank emptying
+      if (phase != COMMIT_IDLE) assert (waited < WAITED_W'(BOUND));
+    end
+  end
+
+  // Induction helpers
+  // The wait follows the copy index, and in the orbit wait it stays behind the orbit position. The flip count
+  // follows the orbit position until it saturates.
+  always_comb begin
+    assert (orbit_count < ORBIT_W'(ORBIT_CYCLES));
+    if (started && !rst_core) begin
+      if (phase != COMMIT_COPY) assert (dut.copy_index == '0);
+      if (phase == COMMIT_DRAIN) assert (waited == '0);
+      if (phase == COMMIT_COPY) assert (waited == WAITED_W'(dut.copy_index) + 1'b1);
+      if (phase == COMMIT_ORBIT) assert (waited <= WAITED_W'(CFG_WORDS) + WAITED_W'(orbit_count));
+      assert (dut.inflight[0] == inflight[0] && dut.inflight[1] == inflight[1]);
+      assert (5'(inflight[0]) + 5'(inflight[1]) <= 5'(MAX_INFLIGHT));
+      if (flipped && orbit_count == '0) assert (since_flip == SINCE_W'(ORBIT_CYCLES));
+      if (flipped && orbit_count != '0) assert (since_flip == SINCE_W'(ORBIT_CYCLES) || since_flip == orbit_count);
+      if (active_bank != active_q) assert (!checked || orbit_count == '0);
     end
   end
 

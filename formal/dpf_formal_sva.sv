@@ -1,33 +1,4 @@
 // Concurrent forms of the formal properties that the bound checkers lack
-module dpf_commit_progress_sva
-  import dpf_pkg::*;
-#(
-    parameter int unsigned ORBIT_CYCLES = 3564 * BX_CYCLES
-) (
-    input logic clk,
-    input logic rst_core,
-    input logic rst_apb,
-    input logic inactive_idle,
-    input dpf_commit_phase_e phase
-);
-
-  localparam int unsigned BUSY_W = $clog2(CFG_WORDS + ORBIT_CYCLES + 2);
-
-  logic [BUSY_W-1:0] busy;
-
-  always_ff @(posedge clk) begin
-    if (rst_core || rst_apb || phase == COMMIT_IDLE || phase == COMMIT_DRAIN) busy <= '0;
-    else busy <= busy + 1'b1;
-  end
-
-  a_drain_exit :
-  assert property (@(posedge clk) disable iff (rst_core || rst_apb)
-      phase == COMMIT_DRAIN && inactive_idle |=> phase == COMMIT_COPY);
-  a_copy_to_decision :
-  assert property (@(posedge clk) disable iff (rst_core || rst_apb) busy <= BUSY_W'(CFG_WORDS + ORBIT_CYCLES));
-
-endmodule
-
 module dpf_region_sorter_sva
   import dpf_pkg::*;
 #(
@@ -65,14 +36,6 @@ module dpf_region_sorter_sva
       !$past(rst || clear) |-> home_count == $past(home_count + home_in - home_lost));
 
 endmodule
-
-bind dpf_commit_engine dpf_commit_progress_sva u_commit_progress_sva (
-    .clk(clk),
-    .rst_core(rst_core),
-    .rst_apb(rst_apb),
-    .inactive_idle(inactive_idle),
-    .phase(phase)
-);
 
 bind dpf_region_sorter dpf_region_sorter_sva #(
     .DEPTH  (DEPTH),

@@ -1,36 +1,38 @@
-// Formal wrapper of dpf_sort_merge
+// Formal wrapper of dpf_sort_merge, read with the reduced package
 module dpf_sort_merge_formal
   import dpf_pkg::*;
 #(
-    parameter int unsigned PT_BITS = 2,
-    parameter int unsigned IN_USED = 4
+    parameter int unsigned SLOT_W = 2
 ) (
     input logic clk,
     input logic rst,
     input logic start,
     input logic first,
+    input logic [REGION_W-1:0] region,
     input logic [N_REGION_CANDS-1:0] in_valid,
-    input logic [N_REGION_CANDS-1:0][PT_BITS-1:0] in_pt
+    input logic [N_REGION_CANDS-1:0][PT_W-1:0] in_pt,
+    input logic [N_REGION_CANDS-1:0][SLOT_W-1:0] in_slot_free,
+    input logic [N_REGION_CANDS-1:0] track
 );
 
-  localparam int unsigned SLOT_W = 6;
-  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned KEY_W = PT_W + REGION_W + SLOT_W;
+  localparam int unsigned COUNT_W = $clog2(N_OUT + N_REGION_CANDS + 1);
+  localparam int unsigned IN_COUNT_W = $clog2(N_REGION_CANDS + 1);
+  localparam int unsigned LIST_COUNT_W = $clog2(N_OUT + 1);
+  localparam int unsigned REGIONS = 2 ** REGION_W;
 
   dpf_cand_t in_cand[N_REGION_CANDS];
   logic [SLOT_W-1:0] in_slot[N_REGION_CANDS];
-  logic [REGION_W-1:0] in_region;
   dpf_cand_t list_cand[N_OUT];
   logic [REGION_W-1:0] list_region[N_OUT];
   logic started;
 
-  // A ranked region: valid entries first, pT descending, slot j in place j
-  // Only the first IN_USED places can be valid, which keeps each BMC step small.
   for (genvar j = 0; j < N_REGION_CANDS; j++) begin : g_in
     always_comb begin
       in_cand[j] = '0;
-      in_cand[j].valid = (j < IN_USED) && in_valid[j];
-      in_cand[j].pt = PT_W'(in_pt[j]);
-      in_slot[j] = SLOT_W'(j);
+      in_cand[j].valid = in_valid[j];
+      in_cand[j].pt = in_pt[j];
+      in_slot[j] = in_slot_free[j];
     end
   end
 
@@ -41,7 +43,7 @@ module dpf_sort_merge_formal
       .rst(rst),
       .start(start),
       .first(first),
-      .in_region(in_region),
+      .in_region(region),
       .in_cand(in_cand),
       .in_slot(in_slot),
       .list_cand(list_cand),
@@ -51,71 +53,215 @@ module dpf_sort_merge_formal
   initial started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
 
+  // Keys
+  function automatic logic [KEY_W-1:0] key(input logic [PT_W-1:0] pt, input logic [REGION_W-1:0] number,
+                                           input logic [SLOT_W-1:0] slot);
+    return {pt, ~number, ~slot};
+  endfunction
+
+  logic [KEY_W-1:0] list_key[N_OUT];
+  logic [KEY_W-1:0] in_key[N_REGION_CANDS];
+  logic [N_OUT-1:0] beats[N_REGION_CANDS];
+
+  always_comb begin
+    for (int i = 0; i < N_OUT; i++) list_key[i] = key(list_cand[i].pt, list_region[i], dut.list_slot[i]);
+    for (int j = 0; j < N_REGION_CANDS; j++) begin
+      in_key[j] = key(in_pt[j], region, in_slot_free[j]);
+      for (int i = 0; i < N_OUT; i++) beats[j][i] = in_key[j] > list_key[i];
+    end
+  end
+
   // Environment
-  // Merges are three cycles apart at least and hold their input, and each merge of an event takes the next region.
-  logic [1:0] wait_count;
-  logic [N_REGION_CANDS-1:0] held_valid;
-  logic [N_REGION_CANDS-1:0][PT_BITS-1:0] held_pt;
+  // The sorter holds the ranked region and its number for the three cycles of a merge, starts merges three cycles
+  // apart, and gives every merge of an event its own region. A ranked region is in strict {pT, ~slot} order.
+  logic [1:0] busy;
   logic opened;
+  logic [REGIONS-1:0] used;
+  logic held_first;
+  logic [REGION_W-1:0] held_region;
+  logic [N_REGION_CANDS-1:0] held_valid;
+  logic [N_REGION_CANDS-1:0][PT_W-1:0] held_pt;
+  logic [N_REGION_CANDS-1:0][SLOT_W-1:0] held_slot;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      wait_count <= '0;
+      busy <= '0;
       opened <= 1'b0;
-      in_region <= '0;
+      used <= '0;
     end else begin
+      busy <= {busy[0], start};
       if (start) begin
-        wait_count <= 2'd2;
-        held_valid <= in_valid;
-        held_pt <= in_pt;
         opened <= 1'b1;
-      end else if (wait_count != '0) begin
-        wait_count <= wait_count - 1'b1;
+        used <= (first ? '0 : used) | (REGIONS'(1) << region);
       end
-      if (start) in_region <= first ? REGION_W'(1) : in_region + 1'b1;
+    end
+    if (start) begin
+      held_first <= first;
+      held_region <= region;
+      held_valid <= in_valid;
+      held_pt <= in_pt;
+      held_slot <= in_slot_free;
     end
   end
 
   always_comb begin
     if (!started) assume (rst);
+    if (busy != '0) begin
+      assume (!start);
+      assume (region == held_region && in_valid == held_valid && in_pt == held_pt && in_slot_free == held_slot);
+    end
     if (start && !opened) assume (first);
-    if (start && first) assume (in_region == '0 || opened);
-    if (wait_count != '0) assume (!start && in_valid == held_valid && in_pt == held_pt);
-    if (start && !first) assume (in_region != '1);
+    if (start && !first) assume (!used[region]);
     for (int j = 1; j < N_REGION_CANDS; j++) begin
-      if (in_cand[j].valid) assume (in_cand[j-1].valid && in_pt[j-1] >= in_pt[j]);
+      if (in_valid[j]) assume (in_valid[j-1] && {in_pt[j-1], ~in_slot_free[j-1]} > {in_pt[j], ~in_slot_free[j]});
     end
   end
 
-  // Reference size
+  // Reference
+  // One incoming entry of an event may be marked. We count the entries of the event that beat it, and it must sit
+  // at exactly that place while the count is below N_OUT and be gone after. With the list size this shows that the
+  // list holds exactly the N_OUT best entries of the event, each once.
   logic [COUNT_W-1:0] list_count;
   logic [COUNT_W-1:0] in_count;
   logic [COUNT_W-1:0] expected_count;
-  logic [COUNT_W-1:0] base;
+  logic tracking;
+  logic tracked_here;
+  logic [KEY_W-1:0] tracked_key;
+  logic [REGION_W-1:0] tracked_region;
+  logic [COUNT_W-1:0] beaters;
+  logic [COUNT_W-1:0] beaters_before;
+
+  function automatic logic [COUNT_W-1:0] saturate(input logic [COUNT_W-1:0] count);
+    return (count > COUNT_W'(N_OUT)) ? COUNT_W'(N_OUT) : count;
+  endfunction
 
   always_comb begin
     list_count = '0;
     in_count = '0;
     for (int i = 0; i < N_OUT; i++) list_count += COUNT_W'(list_cand[i].valid);
-    for (int j = 0; j < N_REGION_CANDS; j++) in_count += COUNT_W'(in_cand[j].valid);
-    base = first ? '0 : list_count;
+    for (int j = 0; j < N_REGION_CANDS; j++) in_count += COUNT_W'(in_valid[j]);
+  end
+
+  always_comb begin
+    if (start) assume ((track & (track - 1'b1)) == '0);
+    else assume (track == '0);
+    if (tracking && !first) assume (track == '0);
+    for (int j = 0; j < N_REGION_CANDS; j++) begin
+      if (track[j]) assume (in_valid[j]);
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (rst) expected_count <= '0;
-    else if (start)
-      expected_count <= (base + in_count > COUNT_W'(N_OUT)) ? COUNT_W'(N_OUT) : base + in_count;
+    if (rst) begin
+      expected_count <= '0;
+      tracking <= 1'b0;
+      tracked_here <= 1'b0;
+      beaters <= '0;
+    end else if (start) begin
+      logic [KEY_W-1:0] marked;
+      logic [COUNT_W-1:0] ahead;
+      expected_count <= saturate((first ? '0 : list_count) + in_count);
+      beaters_before <= beaters;
+      tracked_here <= track != '0;
+      if (track != '0) begin
+        marked = '0;
+        for (int j = 0; j < N_REGION_CANDS; j++) begin
+          if (track[j]) marked = in_key[j];
+        end
+        ahead = '0;
+        for (int i = 0; i < N_OUT; i++) ahead += COUNT_W'(!first && list_cand[i].valid && list_key[i] > marked);
+        for (int j = 0; j < N_REGION_CANDS; j++) ahead += COUNT_W'(in_valid[j] && in_key[j] > marked);
+        tracking <= 1'b1;
+        tracked_key <= marked;
+        tracked_region <= region;
+        beaters <= saturate(ahead);
+      end else if (first) begin
+        tracking <= 1'b0;
+      end else if (tracking) begin
+        ahead = beaters;
+        for (int j = 0; j < N_REGION_CANDS; j++) ahead += COUNT_W'(in_valid[j] && in_key[j] > tracked_key);
+        beaters <= saturate(ahead);
+      end
+    end
   end
 
-  // Properties
+  logic present;
+
   always_comb begin
-    if (started && !rst && wait_count == '0) begin
+    present = 1'b0;
+    for (int i = 0; i < N_OUT; i++) present |= list_cand[i].valid && list_key[i] == tracked_key;
+  end
+
+  // Properties, on the settled list
+  always_comb begin
+    if (started && !rst && busy == '0) begin
       assert (list_count == expected_count);
+      if (tracking && beaters < COUNT_W'(N_OUT)) begin
+        for (int i = 0; i < N_OUT; i++) begin
+          if (COUNT_W'(i) == beaters) assert (list_cand[i].valid && list_key[i] == tracked_key);
+        end
+      end
+      if (tracking && beaters == COUNT_W'(N_OUT)) assert (!present);
+    end
+    if (started && !rst) begin
       for (int i = 1; i < N_OUT; i++) begin
-        if (list_cand[i].valid) begin
-          assert (list_cand[i-1].valid);
-          assert (list_cand[i-1].pt > list_cand[i].pt ||
-                  (list_cand[i-1].pt == list_cand[i].pt && list_region[i-1] <= list_region[i]));
+        if (list_cand[i].valid) assert (list_cand[i-1].valid && list_key[i-1] > list_key[i]);
+      end
+    end
+  end
+
+  // Reachability of a full list and of a dropped entry
+  always_comb begin
+    if (started && !rst && busy == '0) begin
+      cover (tracking && beaters == COUNT_W'(N_OUT) && list_count == COUNT_W'(N_OUT));
+      cover (tracking && !tracked_here && beaters == COUNT_W'(N_OUT - 1) && list_count == COUNT_W'(N_OUT));
+    end
+  end
+
+  // Induction helpers
+  // The list holds still while a merge runs, and the pipeline registers match the held region against it.
+  always_comb begin
+    if (started && !rst) begin
+      assert (dut.stage_valid == busy);
+      assert (beaters <= COUNT_W'(N_OUT));
+      if (tracking) assert (used[tracked_region] && tracked_key[SLOT_W+:REGION_W] == ~tracked_region);
+      if (busy == '0) begin
+        for (int i = 0; i < N_OUT; i++) begin
+          if (list_cand[i].valid) assert (used[list_region[i]]);
+        end
+      end else begin
+        assert (expected_count == saturate((held_first ? '0 : list_count) + in_count));
+        assert (used[held_region]);
+        for (int i = 0; i < N_OUT; i++) begin
+          assert (dut.list_live_q[i] == (list_cand[i].valid && !held_first));
+          if (list_cand[i].valid && !held_first) assert (used[list_region[i]] && list_region[i] != held_region);
+          for (int j = 0; j < N_REGION_CANDS; j++) assert (dut.in_beats_q[j][i] == beats[j][i]);
+        end
+        if (tracked_here) begin
+          assert (tracking && tracked_region == held_region);
+        end else if (tracking) begin
+          assert (!held_first && tracked_region != held_region);
+          if (beaters_before < COUNT_W'(N_OUT)) begin
+            for (int i = 0; i < N_OUT; i++) begin
+              if (COUNT_W'(i) == beaters_before) assert (list_cand[i].valid && list_key[i] == tracked_key);
+            end
+          end else begin
+            assert (!present);
+          end
+        end
+      end
+      if (busy[1]) begin
+        for (int i = 0; i < N_OUT; i++) begin
+          logic [IN_COUNT_W-1:0] shift;
+          shift = '0;
+          for (int j = 0; j < N_REGION_CANDS; j++) shift += IN_COUNT_W'(in_valid[j] && beats[j][i]);
+          assert (dut.list_shift_q[i] == shift);
+        end
+        for (int j = 0; j < N_REGION_CANDS; j++) begin
+          logic [LIST_COUNT_W-1:0] place;
+          place = '0;
+          for (int i = 0; i < N_OUT; i++) place += LIST_COUNT_W'(!held_first && list_cand[i].valid && !beats[j][i]);
+          assert (dut.in_shift_q[j] == place);
         end
       end
     end
