@@ -21,7 +21,7 @@ module dpf_output
   localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
   localparam int unsigned LAST_WORD = FRAME_WORDS - 1;
 
-  logic [63:0] frame_q[FRAME_WORDS];
+  logic [FRAME_WORDS-1:0][63:0] frame_q;
   logic sending_q;
   logic [WORD_W-1:0] word_q;
 
@@ -31,7 +31,7 @@ module dpf_output
 
   always_comb begin
     lost = sorted.causes.drops + sorted.causes.outside + sorted.causes.regz_trunc + sorted.causes.region_trunc +
-        sorted.causes.sector_trunc + sorted.causes.pileup;
+        sorted.causes.sector_trunc + sorted.causes.pileup + sorted.causes.boundary;
     trailer = '0;
     trailer[TR_ID_LSB+:EVENT_ID_W] = sorted.tag.event_id;
     trailer[TR_BX_LSB+:BX_W] = sorted.tag.bx;

@@ -15,7 +15,7 @@ module dpf_region_route
     output logic [N_LINKS-1:0] valid_q,
     output dpf_obj_t [N_LINKS-1:0] obj_q,
     output logic [N_LINKS-1:0][N_REGIONS-1:0] home_q,
-    output logic [LINK_TRK1:0][N_REGIONS-1:0] halo_q
+    output logic [N_LINKS-1:0][N_REGIONS-1:0] halo_q
 );
 
   localparam int unsigned ETA_EXT_W = ETA_W + 2;
@@ -32,7 +32,7 @@ module dpf_region_route
     logic [PHI_EXT_W-1:0] ext_phi_span;
   } bounds_t;
 
-  bounds_t bounds[2][N_REGIONS];
+  bounds_t [1:0][N_REGIONS-1:0] bounds;
   logic [N_LINKS-1:0][N_REGIONS-1:0] core;
   logic [N_LINKS-1:0][N_REGIONS-1:0] extended;
   logic [N_LINKS-1:0][N_REGIONS-1:0] home;
@@ -98,8 +98,6 @@ module dpf_region_route
     obj_q <= obj;
     for (int l = 0; l < N_LINKS; l++) begin
       home_q[l] <= lanes.valid[l] ? home[l] : '0;
-    end
-    for (int l = 0; l <= LINK_TRK1; l++) begin
       halo_q[l] <= lanes.valid[l] ? extended[l] & ~home[l] : '0;
     end
   end

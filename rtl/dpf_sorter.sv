@@ -80,16 +80,17 @@ module dpf_sorter
   end
 
   // Lanes
-  logic lane_first_q[LANES];
-  logic [REGION_W-1:0] lane_region_q[LANES];
-  logic [COUNT_W-1:0] lane_trunc_q[LANES];
-  logic [COUNT_W-1:0] lane_pileup_q[LANES];
+  logic [LANES-1:0] lane_first_q;
+  logic [LANES-1:0][REGION_W-1:0] lane_region_q;
+  logic [LANES-1:0][COUNT_W-1:0] lane_trunc_q;
+  logic [LANES-1:0][COUNT_W-1:0] lane_pileup_q;
 
   logic rank_valid[LANES];
   dpf_cand_t rank_cand[LANES][N_REGION_CANDS];
   logic [SLOT_W-1:0] rank_slot[LANES][N_REGION_CANDS];
   logic [COUNT_W-1:0] rank_region_trunc[LANES];
   logic [COUNT_W-1:0] rank_kept_nobj[LANES];
+  logic [COUNT_W-1:0] rank_boundary[LANES];
   logic [LANES-1:0] launch;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -113,7 +114,8 @@ module dpf_sorter
         .out_cand(rank_cand[l]),
         .out_slot(rank_slot[l]),
         .out_region_trunc(rank_region_trunc[l]),
-        .out_kept_nobj(rank_kept_nobj[l])
+        .out_kept_nobj(rank_kept_nobj[l]),
+        .out_boundary(rank_boundary[l])
     );
 
     // Lane l merges MERGE_LAT * l cycles after its ranking is ready
@@ -179,10 +181,11 @@ module dpf_sorter
   );
 
   // Loss sums of the event
-  logic [TRAILER_REGION_W-1:0] region_loss_q[N_REGIONS];
-  logic [TRAILER_REGION_W-1:0] region_kept_q[N_REGIONS];
+  logic [N_REGIONS-1:0][TRAILER_REGION_W-1:0] region_loss_q;
+  logic [N_REGIONS-1:0][TRAILER_REGION_W-1:0] region_kept_q;
   logic [COUNT_W-1:0] regz_sum_q;
   logic [COUNT_W-1:0] pileup_sum_q;
+  logic [COUNT_W-1:0] boundary_sum_q;
   logic [COUNT_W-1:0] region_trunc_sum_q;
   logic [COUNT_W-1:0] kept_sum_q;
 
@@ -202,11 +205,13 @@ module dpf_sorter
       if (merge_first) begin
         regz_sum_q <= lane_trunc_q[merge_lane];
         pileup_sum_q <= lane_pileup_q[merge_lane];
+        boundary_sum_q <= rank_boundary[merge_lane];
         region_trunc_sum_q <= rank_region_trunc[merge_lane];
         kept_sum_q <= rank_kept_nobj[merge_lane];
       end else begin
         regz_sum_q <= regz_sum_q + lane_trunc_q[merge_lane];
         pileup_sum_q <= pileup_sum_q + lane_pileup_q[merge_lane];
+        boundary_sum_q <= boundary_sum_q + rank_boundary[merge_lane];
         region_trunc_sum_q <= region_trunc_sum_q + rank_region_trunc[merge_lane];
         kept_sum_q <= kept_sum_q + rank_kept_nobj[merge_lane];
       end
@@ -227,7 +232,7 @@ module dpf_sorter
   end
 
   // Read the list
-  logic [TRAILER_REGION_W-1:0] final_region_q[N_REGIONS];
+  logic [N_REGIONS-1:0][TRAILER_REGION_W-1:0] final_region_q;
   logic [COUNT_W-1:0] final_sum_q;
 
   always_ff @(posedge clk) begin
@@ -288,6 +293,7 @@ module dpf_sorter
       sorted.causes.region_trunc <= region_trunc_sum_q;
       sorted.causes.sector_trunc <= kept_sum_q - final_sum_q;
       sorted.causes.pileup <= pileup_sum_q;
+      sorted.causes.boundary <= boundary_sum_q;
     end
   end
 
