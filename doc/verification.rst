@@ -106,9 +106,10 @@ assertions on internal state (the merge pipeline registers, the copy index) that
      - the count, no overflow or underflow, and a tracked word leaves in order, once
      - abc pdr
      - 2-bit words, 5 entries
-     - 2 s
+     - 3 s
    * - ``dpf_region_sorter``
-     - sorted entries, the count, the place of a tracked object, every home object stored or flagged lost
+     - entries in (home, pT) order, the count, the place of a tracked object, every home object stored or flagged
+       lost
      - abc pdr
      - 4 entries, 3-bit pT
      - 3 s
@@ -119,18 +120,18 @@ assertions on internal state (the merge pipeline registers, the copy index) that
        event, and a live bank changes only after a copy cycle in which it was inactive and held by no event in flight
      - smtbmc yices, k-induction depth 3
      - reduced package, ``ORBIT_BX`` = 6 (66 cycles), at most 8 events in flight, CRC cut free
-     - 2 s
+     - 3 s
    * - ``dpf_sort_merge``
      - the list is in strict key order with live entries first, holds min(old + incoming, ``N_OUT``) entries, and a
        marked incoming entry sits at its rank while that is below ``N_OUT`` and is gone after
      - smtbmc yices, k-induction depth 4
      - reduced package, 6 list entries, 3 incoming
-     - 20 s
+     - 9 s
    * - ``dpf_sort_merge_cover``
      - a full list with a marked entry that fell off, and one at the last place, are both reachable
      - smtbmc yices, cover depth 16
      - as ``dpf_sort_merge``
-     - 8 s
+     - 3 s
 
 Times are wall-clock on the shared build machine. At full size the commit bound is 256 + 11 x ``ORBIT_BX`` cycles
 (39,460 with 3564 bunch crossings per orbit), counted from the first cycle with the inactive bank empty, which is the

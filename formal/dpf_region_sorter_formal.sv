@@ -55,6 +55,11 @@ module dpf_region_sorter_formal
   logic sorted;
   logic [COUNT_W-1:0] marked_place;
 
+  // Home objects rank ahead of halo objects, then pT decides
+  function automatic logic [PT_W:0] key(input logic home, input logic [PT_W-1:0] pt);
+    return {home, pt};
+  endfunction
+
   always_comb begin
     valid_count = '0;
     home_count = '0;
@@ -66,7 +71,8 @@ module dpf_region_sorter_formal
       home_count += COUNT_W'(entries[j].valid && entries[j].home);
       marked_count += COUNT_W'(entries[j].valid && entries[j].obj.qual[0]);
       if (entries[j].valid && entries[j].obj.qual[0]) marked_place = COUNT_W'(j);
-      if (j > 0 && entries[j].valid && !(entries[j-1].valid && entries[j-1].obj.pt >= entries[j].obj.pt))
+      if (j > 0 && entries[j].valid && !(entries[j-1].valid && key(entries[j-1].home, entries[j-1].obj.pt) >=
+                                         key(entries[j].home, entries[j].obj.pt)))
         sorted = 1'b0;
     end
     marked_present = marked_count != '0;
@@ -76,7 +82,12 @@ module dpf_region_sorter_formal
   // At most one object is marked between clears, and the list is cleared after a reset as the regionizer does.
   logic tracking;
   logic tracked;
-  logic [PT_BITS-1:0] tracked_pt;
+  logic [PT_W:0] tracked_key;
+  logic [1:0][PT_W:0] in_key;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) in_key[i] = key(in_home[i], PT_W'(in_pt[i]));
+  end
 
   always_comb begin
     if (!started) assume (rst);
@@ -88,8 +99,9 @@ module dpf_region_sorter_formal
   end
 
   // Reference
-  // Objects beat the marked one when they are stored ahead of it: any earlier object of equal or higher pT, a later
-  // one of strictly higher pT, and insert 0 against insert 1 on equal pT. The count saturates at DEPTH.
+  // Objects beat the marked one when they are stored ahead of it, which is any earlier object of an equal or higher
+  // key, a later one of a strictly higher key, and insert 0 against insert 1 on an equal key. The count saturates at
+  // DEPTH.
   logic [COUNT_W-1:0] inserted;
   logic [COUNT_W-1:0] beaters;
   logic [COUNT_W-1:0] expected_home;
@@ -115,17 +127,18 @@ module dpf_region_sorter_formal
       if (track != '0) begin
         tracked <= 1'b1;
         tracking <= 1'b1;
-        tracked_pt <= track[0] ? in_pt[0] : in_pt[1];
+        tracked_key <= track[0] ? in_key[0] : in_key[1];
         ahead = '0;
         for (int j = 0; j < DEPTH; j++) begin
-          ahead += COUNT_W'(entries[j].valid && entries[j].obj.pt >= PT_W'(track[0] ? in_pt[0] : in_pt[1]));
+          ahead += COUNT_W'(entries[j].valid &&
+                            key(entries[j].home, entries[j].obj.pt) >= (track[0] ? in_key[0] : in_key[1]));
         end
-        if (track[0]) ahead += COUNT_W'(in_valid[1] && in_pt[1] > in_pt[0]);
-        else ahead += COUNT_W'(in_valid[0] && in_pt[0] >= in_pt[1]);
+        if (track[0]) ahead += COUNT_W'(in_valid[1] && in_key[1] > in_key[0]);
+        else ahead += COUNT_W'(in_valid[0] && in_key[0] >= in_key[1]);
         beaters <= grow('0, ahead);
       end else if (tracking) begin
-        beaters <= grow(beaters, COUNT_W'(in_valid[0] && in_pt[0] > tracked_pt) +
-                        COUNT_W'(in_valid[1] && in_pt[1] > tracked_pt));
+        beaters <= grow(beaters, COUNT_W'(in_valid[0] && in_key[0] > tracked_key) +
+                        COUNT_W'(in_valid[1] && in_key[1] > tracked_key));
       end
     end
   end
