@@ -1,5 +1,13 @@
 // Test plan cover points of the top level
-module dpf_cover (
+module dpf_cover
+  import dpf_pkg::*;
+#(
+    parameter int unsigned N_REGIONS = 6,
+    parameter int unsigned N_TRK = 24,
+    parameter int unsigned N_HAD = 16,
+    parameter int unsigned N_EM = 12,
+    parameter int unsigned N_MU = 4
+) (
     input logic clk,
     input logic rst_core,
     input logic rst_apb,
@@ -19,7 +27,16 @@ module dpf_cover (
     input logic slot_start,
     input logic orbit_pre,
     input logic active_bank,
-    input logic [7:0] epoch
+    input logic [7:0] epoch,
+    input logic [N_LINKS-1:0][N_REGIONS-1:0] home,
+    input logic [N_LINKS-1:0][N_REGIONS-1:0] halo,
+    input logic fill_bank,
+    input dpf_robj_t trk_entries[2][N_REGIONS][N_TRK],
+    input dpf_robj_t had_entries[2][N_REGIONS][N_HAD],
+    input dpf_robj_t em_entries[2][N_REGIONS][N_EM],
+    input dpf_robj_t mu_entries[2][N_REGIONS][N_MU],
+    input logic event_done,
+    input logic [COUNT_W-1:0] boundary
 );
 
   logic [6:0] word_index;
@@ -64,6 +81,23 @@ module dpf_cover (
     assign misaligned_flags[l] = out_data[38+3*l];
   end
 
+  // Home object arriving at a full list that ends in a halo object
+  function automatic logic halo_last(input dpf_robj_t item);
+    return item.valid && !item.home;
+  endfunction
+
+  logic evict;
+
+  always_comb begin
+    evict = 1'b0;
+    for (int r = 0; r < N_REGIONS; r++) begin
+      evict |= (home[0][r] || home[LINK_TRK1][r]) && halo_last(trk_entries[fill_bank][r][N_TRK-1]);
+      evict |= home[LINK_HAD][r] && halo_last(had_entries[fill_bank][r][N_HAD-1]);
+      evict |= home[LINK_EM][r] && halo_last(em_entries[fill_bank][r][N_EM-1]);
+      evict |= home[LINK_MU][r] && halo_last(mu_entries[fill_bank][r][N_MU-1]);
+    end
+  end
+
   // APB requests
   assign access = psel && penable && pready;
   assign commit_request = access && pwrite && paddr == 12'h00C && pwdata[0] && pstrb[0];
@@ -95,6 +129,18 @@ module dpf_cover (
   c_id_not_learned :
   cover property (@(posedge clk) trailer && !out_data[62]);
 
+  // Region boundaries
+  c_halo_had :
+  cover property (@(posedge clk) !rst_core && halo[LINK_HAD] != '0);
+  c_halo_em :
+  cover property (@(posedge clk) !rst_core && halo[LINK_EM] != '0);
+  c_halo_mu :
+  cover property (@(posedge clk) !rst_core && halo[LINK_MU] != '0);
+  c_home_evicts_halo :
+  cover property (@(posedge clk) !rst_core && evict);
+  c_boundary_count :
+  cover property (@(posedge clk) !rst_core && event_done && boundary != '0);
+
   // Frames and resets
   c_back_to_back :
   cover property (@(posedge clk) last_seen && out_valid && out_first);
@@ -107,7 +153,13 @@ module dpf_cover (
 
 endmodule
 
-bind dpf_top dpf_cover u_cover (
+bind dpf_top dpf_cover #(
+    .N_REGIONS(N_REGIONS),
+    .N_TRK(N_TRK),
+    .N_HAD(N_HAD),
+    .N_EM(N_EM),
+    .N_MU(N_MU)
+) u_cover (
     .clk(clk),
     .rst_core(rst_core),
     .rst_apb(rst_apb),
@@ -127,5 +179,14 @@ bind dpf_top dpf_cover u_cover (
     .slot_start(tim_bus.slot_start),
     .orbit_pre(tim_bus.orbit_pre),
     .active_bank(cfg_bus.active_bank),
-    .epoch(cfg_bus.epoch)
+    .epoch(cfg_bus.epoch),
+    .home(u_regionizer.home_q),
+    .halo(u_regionizer.halo_q),
+    .fill_bank(u_regionizer.fill_bank),
+    .trk_entries(u_regionizer.trk_entries),
+    .had_entries(u_regionizer.had_entries),
+    .em_entries(u_regionizer.em_entries),
+    .mu_entries(u_regionizer.mu_entries),
+    .event_done(stat_bus.event_done),
+    .boundary(stat_bus.causes.boundary)
 );
