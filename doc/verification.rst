@@ -83,8 +83,40 @@ Coverage, formal and mutants
 
 ``make coverage`` merges line and block coverage of all scenarios at the default build and checks the cover points
 of ``dv/coverage/dpf_cover.sv`` (commits applied, rejected and refused, each link flag, the timing flag, lost
-objects, back-to-back frames, resets in a frame and at a slot start). ``make mutants`` plants each fault of
+objects, back-to-back frames, resets in a frame and at a slot start, hadronic clusters, EM clusters and muons in the
+halo of a region, a home object evicting a halo object from a full region list, and an event with a non-zero count
+of objects linked across a boundary). ``make formal`` runs the proofs and ``make mutants`` plants each fault of
 ``mutants/table.csv`` in a copy of the RTL and runs the test named in its row.
+
+Coverage
+~~~~~~~~
+
+The target is 90 % of lines and branches together, and every cover point must be hit. Lines that cannot be reached
+in simulation are listed with their reason in ``dv/coverage/exclusions.txt``.
+
+.. list-table:: Measured coverage of the default build over 17 scenarios
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Result
+   * - lines
+     - 424 of 424
+     - 100.0 %
+   * - branches
+     - 474 of 478
+     - 99.2 %
+   * - lines and branches
+     - 898 of 902
+     - 99.6 %
+   * - cover points
+     - 20 of 20
+     - all hit
+
+The branches left are the out-of-range arm of the counter read in ``dpf_apb_regs``, which the address decode never
+lets through, a copy that ends in the cycle before an orbit boundary in ``dpf_commit_engine``, which the commit engine
+proof covers but no scenario reaches, and two arms of ``cone_of`` in ``dpf_linker_lane``, which is called with
+constant slots.
 
 Formal proofs
 ~~~~~~~~~~~~~
@@ -179,6 +211,30 @@ checker assertion or the testbench's cycle watchdog. A build error or a wall-clo
 kill counts only where the unmutated design passes the same test. A survivor gets a new test, an eqy proof of
 equivalence, or a line in ``dv/known_issues.txt``, and at most two survivors may be waived in ``mutants/waivers.csv``
 with a written argument.
+
+The table holds 30 rows. After the region-boundary change 14 rows (M03, M04, M06, M09, M10, M12, M14, M15, M18, M20,
+M21, M24, M29, M30) no longer matched their lines and were removed, and the draw script added M33 to M46. The last
+full run gave the following results.
+
+.. list-table:: Mutant results
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed
+     - 26
+   * - survived, waived
+     - 2 (M02, M22)
+   * - survived, listed as known issues
+     - 2 (M42, M43)
+   * - proved equivalent
+     - 0
+   * - no build
+     - 0
+
+M42 and M43 cannot be killed by any test. M42 gives a flag a default that is overwritten whenever the flag is read,
+and M43 changes an elaboration-time check whose condition holds for no legal ``N_TRK``, so both versions elaborate
+to the same netlist. Their arguments are in ``dv/known_issues.txt``.
 
 M32 sets the header-seen flag of a link receiver at reset. The flag is cleared as the timing unit runs through its
 first slot after locking, before any header is examined, so the fault never reaches the ports. It is killed by
