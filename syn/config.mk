@@ -4,10 +4,9 @@ export DESIGN_NAME = dpf_top
 export DESIGN_NICKNAME ?= dpf_top
 
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
-RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
 export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^//' $(RTL_DIR)/dpf.f | grep -v '^$$' | sed 's,^rtl/,,'))
+export VERILOG_FILES = $(addprefix $(abspath $(SYN_DIR)..)/,$(shell $(SYN_DIR)../scripts/filelist.sh))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=

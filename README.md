@@ -42,29 +42,49 @@ deadline, also across configuration commits. The RTL is hand-written SystemVeril
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL, file lists `dpf.f` (design) and `dpf_chk.f` (bound checkers), checkers in `rtl/chk/` |
+| `dv/` | top-level test runner `run_top.sh`, Verilator build `build_sim.sh`, test list `top_tests.txt`, `known_issues.txt` |
 | `dv/model/` | Python reference model, NumPy float model and stimulus generator |
 | `dv/tb/` | top-level testbench with bus-functional models and scoreboard |
-| `dv/unit/` | unit testbenches of the linker, pile-up weighting, sorter and commit engine |
-| `dv/tests/` | register header check, test inputs in `dv/tests/cases/` |
-| `doc/` | interface specification, architecture and design review |
+| `dv/unit/` | unit testbenches of the linker, pile-up weighting, sorter and commit engine, and their runner |
+| `dv/tests/` | register header check |
+| `dv/coverage/` | cover points, exclusions and the coverage report |
+| `dv/gl/` | gate-level checks of the synthesized netlist |
+| `doc/` | interface specification, architecture, design review and verification plan |
+| `formal/` | SymbiYosys proofs |
+| `mutants/` | mutant table (deliberate test bugs) and waivers |
 | `sw/` | C register header |
-| `syn/` | ASAP7 synthesis configuration and constraints |
-| `scripts/` | lint, elaboration, test runners, table generator and mutant drawing |
+| `syn/` | ASAP7 synthesis and layout configuration, constraints and report readers |
+| `scripts/` | lint, elaboration, job pool, file-list reader, table generator, coverage, formal and mutant runners |
+
+The stimulus and expected frames of every test are generated into `build/` by the model when the test runs, so no
+test inputs are kept in the tree.
 
 ## Build and test
 
-The test command is `make lint test elab`, which is what `.ci/run` runs after installing what it needs. Verilator
-5.05x, slang, Yosys with `read_slang`, Python 3 with NumPy and a C compiler must be on the path. slang and the
-Yosys slang front end have no Debian package, so `.ci/run` stops with an error where they are missing.
+The test command is `make lint test elab`. `.ci/run` installs make, gcc, g++, Python 3, ccache and util-linux with
+apt and NumPy with pip where they are missing, then runs `make lint test elab` followed by `make coverage`,
+`make formal` and `make mutants`, and ends with a line such as `7 passed, 0 failed`. Verilator 5.05x, slang, Yosys
+with `read_slang` and SymbiYosys have no usable Debian package, so `.ci/run` stops with an error where they are
+missing.
+
+`JOBS` sets how many jobs run at once (all cores by default). `make test` runs one job pool in which each top-level
+testbench is built once per build and runs its scenarios from `dv/top_tests.txt` as soon as it is built, beside the
+unit benches. Logs go to `build/results/`. Single cases run by hand, for example `dv/run_top.sh 6 24 commits` or
+`dv/unit/run_unit.sh sorter 9 32`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
-| `make test` | register header check, model self-checks, unit testbenches, top-level tests over the build matrix, weight accuracy |
-| `make elab` | Yosys elaboration, fails on a latch, combinational loop, undriven or multiply driven net |
-| `make weight` | weight accuracy of the fixed-point model against the NumPy float model |
-| `make synth` | ASAP7 synthesis and timing with the OpenROAD flow scripts |
+| `make test` | register header check, model self-tests, weight accuracy, unit testbenches, top-level tests over the build matrix |
+| `make elab` | Yosys elaboration of the default build, fails on a latch, combinational loop, undriven or multiply driven net |
+| `make unit`, `make top` | unit testbenches or top-level tests only |
+| `make regs`, `make model-test`, `make weight` | register header check, reference model self-tests, weight accuracy against the NumPy float model |
+| `make coverage` | line, branch and cover point coverage of the default build |
+| `make formal` | SymbiYosys proofs in `formal/` |
 | `make mutants` | runs the mutant table in `mutants/table.csv` |
+| `make synth` | ASAP7 synthesis of the full default build and slow-corner timing at 440 MHz (outside CI) |
+| `make pnr` | ASAP7 layout of the units named in `PNR_UNITS` with the OpenROAD flow, and its report (outside CI) |
+| `make gl GL_NETLIST=...` | gate-level top-level test and reset from X of a synthesized netlist (outside CI) |
 
 ## Measured results
 
