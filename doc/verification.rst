@@ -213,6 +213,8 @@ at full size:
 
    * - Proof
      - Assertions
+   * - region sorter order and home objects kept or flagged lost
+     - ``a_sorted``, ``a_home_first`` (``dpf_regionizer_chk``), ``a_home_kept_or_lost`` (``dpf_region_sorter_chk``)
    * - sector merge order and size
      - ``a_list_order``, ``a_list_count`` (``dpf_sorter_chk``)
    * - sector merge keeps every entry once
@@ -231,9 +233,10 @@ kill counts only where the unmutated design passes the same test. A survivor get
 equivalence, or a line in ``dv/known_issues.txt``, and at most two survivors may be waived in ``mutants/waivers.csv``
 with a written argument.
 
-The table holds 30 rows. After the region-boundary change 14 rows (M03, M04, M06, M09, M10, M12, M14, M15, M18, M20,
-M21, M24, M29, M30) no longer matched their lines and were removed, and the draw script added M33 to M46. The last
-full run gave the following results.
+The table holds 30 rows. After the region-boundary change and the flop rewrite of the lane buffers, the eight rows
+whose source line had only moved (M03, M06, M12, M15, M21, M24, M29, M30) were pointed at the line's new number, the
+six rows whose line is gone (M04, M09, M10, M14, M18, M20) were removed, and the draw script added M33 to M38. M37
+did not build and was removed, and the script drew M39 in its place.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -241,19 +244,15 @@ full run gave the following results.
    * - Result
      - Rows
    * - killed
-     - 26
+     - MUTANTS_KILLED
    * - survived, waived
      - 2 (M02, M22)
    * - survived, listed as known issues
-     - 2 (M42, M43)
+     - MUTANTS_LISTED
    * - proved equivalent
      - 0
    * - no build
      - 0
-
-M42 and M43 cannot be killed by any test. M42 gives a flag a default that is overwritten whenever the flag is read,
-and M43 changes an elaboration-time check whose condition holds for no legal ``N_TRK``, so both versions elaborate
-to the same netlist. Their arguments are in ``dv/known_issues.txt``.
 
 M32 sets the header-seen flag of a link receiver at reset. The flag is cleared as the timing unit runs through its
 first slot after locking, before any header is examined, so the fault never reaches the ports. It is killed by

@@ -1,5 +1,5 @@
-// Concurrent forms of the formal properties that the bound checkers lack
-module dpf_region_sorter_sva
+// Region sorter checks
+module dpf_region_sorter_chk
   import dpf_pkg::*;
 #(
     parameter int unsigned DEPTH = 24,
@@ -37,10 +37,10 @@ module dpf_region_sorter_sva
 
 endmodule
 
-bind dpf_region_sorter dpf_region_sorter_sva #(
+bind dpf_region_sorter dpf_region_sorter_chk #(
     .DEPTH  (DEPTH),
     .INSERTS(INSERTS)
-) u_region_sorter_sva (
+) u_region_sorter_chk (
     .clk(clk),
     .rst(rst),
     .clear(clear),
