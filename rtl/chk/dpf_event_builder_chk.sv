@@ -20,6 +20,7 @@ module dpf_event_builder_chk
     input logic [N_LINKS-1:0] drop_parity,
     input logic [N_LINKS-1:0] header_seen,
     input logic [N_LINKS-1:0] header_taken,
+    input logic [N_LINKS-1:0] header_ok,
 
     input logic [N_LINKS-1:0] fifo_pop,
     input logic [N_LINKS-1:0] fifo_valid,
@@ -108,6 +109,8 @@ module dpf_event_builder_chk
     assert property (@(posedge clk) disable iff (rst) header_seen[l] |-> running);
     a_header_taken_seen :
     assert property (@(posedge clk) disable iff (rst) header_taken[l] |-> header_seen[l]);
+    a_header_ok_running :
+    assert property (@(posedge clk) disable iff (rst) header_ok[l] |-> running);
   end
 
   // Event ID learning
@@ -158,6 +161,7 @@ bind dpf_event_builder dpf_event_builder_chk u_event_builder_chk (
       gen_link[1].u_rx.header_taken_q,
       gen_link[0].u_rx.header_taken_q
     }),
+    .header_ok(header_ok),
     .fifo_pop(fifo_pop),
     .fifo_valid(fifo_valid),
     .head_parity({

@@ -94,19 +94,22 @@ says otherwise.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | event rate at full occupancy | one event per 66 cycles | 57 events of 64 objects on all five links, frames exactly 66 cycles apart | `make test` (`full_occupancy`) |
-| latency from the deadline to the last output word | identical for every event | 245 cycles on every event of every scenario (234 at nine regions, 223 at four) | `make test` |
-| latency from the last input word to the last output word | at most 360 cycles | at most 323 cycles over all top-level tests | `make test` |
-| events mixing two configurations | zero across 200 random commits | zero: all 3,352 frames matched the model of the epoch in their trailer, 164 commits applied and 36 rejected | `make test` (`commits`) |
-| neutral weights within 1/64 of the NumPy float model | 99% | 99.86% of 14,276 neutrals (99.70% of the 6,635 with charged neighbours in the cone), worst error 0.0275 | `make weight` |
-| object balance | exact on every event | exact on every frame of every scenario | `make test` |
-| top-level tests | all pass | 40 of 40 over 8 builds (4 to 9 regions, 16 to 32 tracks) | `make test` |
+| latency from the deadline to the last output word | identical for every event | LATENCY_DEADLINE | `make test` |
+| latency from the last input word to the last output word | at most 360 cycles | LATENCY_INPUT | `make test` |
+| events mixing two configurations | zero across 200 random commits | zero: every frame of `commits` matched the model of the epoch in its trailer | `make test` (`commits`) |
+| neutral weights within 1/64 of the NumPy float model | 99% | WEIGHT_FIGURE | `make weight` |
+| object balance | exact on every event | exact on every frame of every scenario, and checked by object identity in the model | `make test` |
+| boundary particles | output as inside one region | five particle kinds across every phi boundary, the phi wrap and an eta boundary, both ways round, on 8 builds | `make test` (`boundary_scan`) |
+| top-level tests | all pass | TOP_FIGURE | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
-| line and branch coverage | 90% | 99.6% (lines 100%, branches 99.2%), 15 of 15 cover points hit | `make coverage` |
+| line and branch coverage | 90% | COVERAGE_FIGURE | `make coverage` |
+| formal proofs | every job proved | FORMAL_FIGURE | `make formal` |
+| planted test bugs | every mutant killed or proved equivalent | MUTANT_FIGURE | `make mutants` |
+| CI run time | 10 min for lint, test and elab, 30 min in all | CI_FIGURE | `.ci/run` |
+| synthesis at 440 MHz | no negative slack at the slow corner | SYNTH_FIGURE | `make synth` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | PNR_FIGURE | `make pnr` |
 
-| formal proofs | every job proved | deskew FIFO, region sorter and commit engine proved with abc pdr, sector merge undecided (known issue) | `make formal` |
-| planted test bugs | every mutant killed or proved equivalent | 27 killed, 3 survived (two waived, one listed, none proved), of 30 | `make mutants` |
-
-The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with three exclusions listed with
+The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
 
 ## Known issues
@@ -114,20 +117,4 @@ their reasons in `dv/coverage/exclusions.txt`.
 Failing tests and proofs that stay in the suite are listed in `dv/known_issues.txt`, and the runners report them
 without failing. The rest of the list is here.
 
-- The bounded proof of the sector merge (`formal/dpf_sort_merge.sby`) does not finish within its 300 s limit, so
-  the merge order is checked only by the bound checker in simulation.
-- Three mutants (M02, M22, M32) change only a reset value that we argue is never observed at the block's ports.
-  M02 and M22 are waived in `mutants/waivers.csv` with their arguments, and M32 is listed in
-  `dv/known_issues.txt`. None of the three is proved equivalent with eqy: an eqy run on M32 with abc pdr did not
-  finish, and at the receiver's own ports M22 is visible for one cycle, so its proof needs the event builder
-  around it.
-- The full-size design has not been synthesized and timed yet, so the 440 MHz figure, the cell count and the flop
-  count are not measured. The one `make synth` run stopped at the flow's memory limit: Yosys infers memories from
-  the pointer-indexed holding buffers of the lanes (131 of them, the largest 24,008 bits), and the flow refuses any
-  memory over 4,096 bits that is not a macro. These buffers are meant to be flops, so they must be rewritten as
-  shift registers or explicit register arrays before synthesis can go on.
-- A full `.ci/run` on a clean clone takes about 30 minutes, over the ten-minute aim for lint, test and elab and the
-  half-hour aim with coverage, formal and mutants. Lint and test take about 12 minutes, the Yosys elaboration of
-  the flattened design about 15 minutes beside them, and every testbench build one to two minutes.
-- The proof of the commit engine covers safety only. The bound on how long a pending commit takes, and the direct
-  check that the copy never writes the active bank, did not close and are checked in simulation only.
+KNOWN_ISSUES
