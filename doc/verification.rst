@@ -257,5 +257,5 @@ did not build and was removed, and the script drew M39 in its place.
 M32 sets the header-seen flag of a link receiver at reset. The flag is cleared as the timing unit runs through its
 first slot after locking, before any header is examined, so the fault never reaches the ports. It is killed by
 ``a_header_seen_running`` in ``dpf_event_builder_chk``, which asserts that a receiver holds a seen header only while
-slots run, and fires in the first cycle after reset. M36 and M39 set the header-taken and header-ok flags of a link receiver at reset, and are killed in the same way by
-``a_header_taken_seen`` and ``a_header_ok_running``.
+slots run, and fires in the first cycle after reset. M36 and M39 set the header-taken and header-ok flags of a link
+receiver at reset, and are killed in the same way by ``a_header_taken_seen`` and ``a_header_ok_running``.
