@@ -17,13 +17,22 @@ for unit in "${units[@]}"; do
   dir=$work/$unit
   mkdir -p "$dir"
   echo "pnr $unit: started $(date +%T), log in $dir/flow.log"
+  touch "$dir/started"
   set +e
-  /usr/bin/time -v -o "$dir/time.txt" \
+  /usr/bin/time -v -o "$dir/time.new" \
     make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$dir" UNIT="$unit" \
     NUM_CORES="${NUM_CORES:-3}" >"$dir/flow.log" 2>&1
   status=$?
   set -e
   echo "pnr $unit: flow exit $status"
+
+  # Run time and memory belong to the run that wrote the final report, so an up-to-date flow keeps them
+  finish=$dir/logs/asap7/$unit/base/6_report.json
+  if [ $status -ne 0 ] || [ ! -f "$dir/time.txt" ] || [ "$finish" -nt "$dir/started" ]; then
+    mv "$dir/time.new" "$dir/time.txt"
+  else
+    rm "$dir/time.new"
+  fi
 
   # Worst slack per corner and unrouted nets, which the flow's own reports do not give
   if [ $status -eq 0 ]; then
