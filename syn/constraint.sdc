@@ -73,6 +73,7 @@ foreach group {stream_outputs apb_outputs unit_outputs} {
   if {[llength $ports] > 0} {
     set_output_delay -max $out_max -clock clk $ports
     set_output_delay -min $out_min -clock clk $ports
+    # About four gate inputs, in fF
     set_load 2.0 $ports
   }
 }
