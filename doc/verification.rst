@@ -236,7 +236,8 @@ with a written argument.
 The table holds 30 rows. After the region-boundary change and the flop rewrite of the lane buffers, the eight rows
 whose source line had only moved (M03, M06, M12, M15, M21, M24, M29, M30) were pointed at the line's new number, the
 six rows whose line is gone (M04, M09, M10, M14, M18, M20) were removed, and the draw script added M33 to M38. M37
-did not build and was removed, and the script drew M39 in its place.
+did not build and was removed, and the script drew M39 in its place. The last full run left M39 as a survivor. It
+was killed in a run of its own after ``a_header_ok_running`` was added, and the results below count it so.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -244,11 +245,11 @@ did not build and was removed, and the script drew M39 in its place.
    * - Result
      - Rows
    * - killed
-     - MUTANTS_KILLED
+     - 28
    * - survived, waived
      - 2 (M02, M22)
    * - survived, listed as known issues
-     - MUTANTS_LISTED
+     - 0
    * - proved equivalent
      - 0
    * - no build

@@ -94,20 +94,20 @@ says otherwise.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | event rate at full occupancy | one event per 66 cycles | 57 events of 64 objects on all five links, frames exactly 66 cycles apart | `make test` (`full_occupancy`) |
-| latency from the deadline to the last output word | identical for every event | LATENCY_DEADLINE | `make test` |
-| latency from the last input word to the last output word | at most 360 cycles | LATENCY_INPUT | `make test` |
-| events mixing two configurations | zero across 200 random commits | zero: every frame of `commits` matched the model of the epoch in its trailer | `make test` (`commits`) |
-| neutral weights within 1/64 of the NumPy float model | 99% | WEIGHT_FIGURE | `make weight` |
+| latency from the deadline to the last output word | identical for every event | 245 cycles on every event of every scenario at six regions (234 at five and nine regions, 223 at four, seven and eight) | `make test` |
+| latency from the last input word to the last output word | at most 360 cycles | at most 323 cycles over all top-level tests | `make test` |
+| events mixing two configurations | zero across 200 random commits | zero: all 3,352 frames of `commits` matched the model of the epoch in their trailer | `make test` (`commits`) |
+| neutral weights within 1/64 of the NumPy float model | 99% | 99.88% of 22,479 neutrals (99.72% of the 9,978 with charged neighbours in the cone), worst error 0.0275 | `make weight` |
 | object balance | exact on every event | exact on every frame of every scenario, and checked by object identity in the model | `make test` |
 | boundary particles | output as inside one region | five particle kinds across every phi boundary, the phi wrap and an eta boundary, both ways round, on 8 builds | `make test` (`boundary_scan`) |
-| top-level tests | all pass | TOP_FIGURE | `make test` |
+| top-level tests | all pass | 72 of 72 over 8 builds (4 to 9 regions, 16 to 32 tracks), and 8 of 8 unit testbench runs | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
-| line and branch coverage | 90% | COVERAGE_FIGURE | `make coverage` |
-| formal proofs | every job proved | FORMAL_FIGURE | `make formal` |
-| planted test bugs | every mutant killed or proved equivalent | MUTANT_FIGURE | `make mutants` |
-| CI run time | 10 min for lint, test and elab, 30 min in all | CI_FIGURE | `.ci/run` |
-| synthesis at 440 MHz | no negative slack at the slow corner | SYNTH_FIGURE | `make synth` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | PNR_FIGURE | `make pnr` |
+| line and branch coverage | 90% | 99.6% (lines 424 of 424, branches 474 of 478), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
+| formal proofs | every job proved | 5 of 5 jobs pass: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge (k-induction depth 4, reduced package) and its cover run | `make formal` |
+| planted test bugs | every mutant killed or proved equivalent | 28 killed (M39 in a run of its own after its assertion was added), 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
+| CI run time | 10 min for lint, test and elab, 30 min in all | lint, test and elab 29.8 min, all checks 45.0 min, on a clean clone with an empty HOME while two synthesis and layout runs shared the 8 cores (load 12 to 20); not met | `.ci/run` |
+| synthesis at 440 MHz | no negative slack at the slow corner | not measured: the full-design run did not finish (see known issues) | `make synth` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | CRC (451 cells) and region sorter (13,873 cells) pass at WC and BC, region sorter worst setup slack 22.6 ps at WC and hold 50.9 ps at BC, no DRC, no unrouted net; larger units not laid out (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
@@ -117,4 +117,34 @@ their reasons in `dv/coverage/exclusions.txt`.
 Failing tests and proofs that stay in the suite are listed in `dv/known_issues.txt`, and the runners report them
 without failing. The rest of the list is here.
 
-KNOWN_ISSUES
+- The full default build has not been synthesized to the end, so there is no full-design timing, cell or flop
+  figure at 440 MHz. With the lane buffers rewritten as flops the flow's memory limit no longer stops `make synth`,
+  but its one run was still in Yosys's coarse optimization passes after 2 h 20 min on a machine shared with other
+  runs. Unit runs show where the size lies: the linker lane synthesizes to 204,672 cells, the
+  commit engine to 78,279 and the APB register file to 37,995, while the per-region ranking (`dpf_sort_rank`), the
+  sector merge (`dpf_sort_merge`) and the pile-up lane did not finish synthesis within 30 minutes each. One unit run
+  of `dpf_sort_rank` at 440 MHz gave a worst setup slack of -72.5 ps (TNS -182 ps) at the slow corner before
+  placement. This is the second attempt at the figure (the first stopped at the memory limit).
+- `make pnr` lays out the units under about 30,000 cells, one at a time from `syn/config.mk` and
+  `syn/constraint.sdc`: the CRC (451 cells), the deskew FIFO and the region sorter (13,873 cells). The CRC and the
+  region sorter met every criterion at WC and BC (region sorter worst setup slack 22.6 ps at WC, no DRC, no unrouted
+  net). The larger units and the full design are not laid out, because about 30,000 cells route in an hour on this
+  machine, and the ranking, merge and pile-up lane do not finish synthesis (see above).
+- The gate-level checks (`make gl`: full_occupancy on the synthesized netlist, and reset from X in Icarus) need the
+  full-design netlist of `make synth`, so they have not run on it.
+- The release is therefore not 1.0: synthesis and timing of the full design, its layout at reduced size and the
+  gate-level checks are open.
+- The CI time aims are not shown as met. The last clean `.ci/run` took 29.8 minutes for lint, test and elab and
+  45.0 minutes in all, against 10 and 30, but it ran while synthesis and layout runs loaded the same 8 cores (load
+  12 to 20). Its jobs add up to about 86 CPU-minutes, so an idle 8-core machine should come close to both aims,
+  which has not been measured.
+- A boundary particle is output exactly once only under the conditions of the interface specification ("Boundary
+  particles"). Outside them, for example when one of its objects is truncated in one region or another object lies
+  in the linking cone, its energy can appear twice or not at all. The object balance stays exact in every case.
+- `a_list_kept` and `a_list_count` in `dpf_sorter_chk` look back three cycles to the start of a merge, so a core
+  reset shorter than that, right after a merge starts, would make them fire although the design is right. No test
+  applies such a reset.
+- `make elab` does not flag an undriven variable, because slang gives it its initial value. Verilator `-Wall` in
+  `make lint` reports it.
+- The model does not predict IRQ_STATUS, so the top-level tests check its error response only. The commit unit
+  testbench checks the interrupt bits.
