@@ -126,9 +126,10 @@ without failing. The rest of the list is here.
   of `dpf_sort_rank` at 440 MHz gave a worst setup slack of -72.5 ps (TNS -182 ps) at the slow corner before
   placement. This is the second attempt at the figure (the first stopped at the memory limit).
 - `make pnr` lays out the units under about 30,000 cells, one at a time from `syn/config.mk` and
-  `syn/constraint.sdc`: the CRC (451 cells), the deskew FIFO and the region sorter (13,873 cells). The CRC and the
-  region sorter met every criterion at WC and BC (region sorter worst setup slack 22.6 ps at WC, no DRC, no unrouted
-  net). The larger units and the full design are not laid out, because about 30,000 cells route in an hour on this
+  `syn/constraint.sdc`, by default the CRC (451 cells), the deskew FIFO and the region sorter (13,873 cells). The CRC
+  and the region sorter met every criterion at WC and BC (region sorter worst setup slack 22.6 ps at WC, no DRC, no
+  unrouted net). The last run of the deskew FIFO had not finished when these figures were taken, so it has no
+  figure here. The larger units and the full design are not laid out, because about 30,000 cells route in an hour on this
   machine, and the ranking, merge and pile-up lane do not finish synthesis (see above).
 - The gate-level checks (`make gl`: full_occupancy on the synthesized netlist, and reset from X in Icarus) need the
   full-design netlist of `make synth`, so they have not run on it.
