@@ -17,6 +17,7 @@ for unit in "${units[@]}"; do
   dir=$work/$unit
   mkdir -p "$dir"
   echo "pnr $unit: started $(date +%T), log in $dir/flow.log"
+  rm -f "$dir/logs/asap7/$unit/base/pnr_check.log"
   touch "$dir/started"
   set +e
   /usr/bin/time -v -o "$dir/time.new" \
