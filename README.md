@@ -107,7 +107,7 @@ says otherwise.
 | planted test bugs | every mutant killed or proved equivalent | 28 killed (M39 in a run of its own after its assertion was added), 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
 | CI run time | 10 min for lint, test and elab, 30 min in all | lint, test and elab 29.8 min, all checks 45.0 min, on a clean clone with an empty HOME while two synthesis and layout runs shared the 8 cores (load 12 to 20); not met | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | not measured: the full-design run did not finish (see known issues) | `make synth` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | CRC (451 cells) and region sorter (13,873 cells) pass at WC and BC, region sorter worst setup slack 22.6 ps at WC and hold 50.9 ps at BC, no DRC, no unrouted net; larger units not laid out (see known issues) | `make pnr` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | CRC (451 cells), deskew FIFO (6,299) and region sorter (13,873) pass at WC and BC, worst setup slack 22.6 ps at WC and worst hold 21.2 ps at WC, no DRC, no unrouted net; larger units not laid out (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
@@ -126,10 +126,9 @@ without failing. The rest of the list is here.
   of `dpf_sort_rank` at 440 MHz gave a worst setup slack of -72.5 ps (TNS -182 ps) at the slow corner before
   placement. This is the second attempt at the figure (the first stopped at the memory limit).
 - `make pnr` lays out the units under about 30,000 cells, one at a time from `syn/config.mk` and
-  `syn/constraint.sdc`, by default the CRC (451 cells), the deskew FIFO and the region sorter (13,873 cells). The CRC
-  and the region sorter met every criterion at WC and BC (region sorter worst setup slack 22.6 ps at WC, no DRC, no
-  unrouted net). The last run of the deskew FIFO had not finished when these figures were taken, so it has no
-  figure here. The larger units and the full design are not laid out, because about 30,000 cells route in an hour on this
+  `syn/constraint.sdc`, by default the CRC (451 cells), the deskew FIFO (6,299 cells) and the region sorter (13,873
+  cells). All three met every criterion at WC and BC (region sorter worst setup slack 22.6 ps at WC, on a path from
+  its insert ports to lost_home with no flop in between; no DRC, no unrouted net). The larger units and the full design are not laid out, because about 30,000 cells route in an hour on this
   machine, and the ranking, merge and pile-up lane do not finish synthesis (see above).
 - The gate-level checks (`make gl`: full_occupancy on the synthesized netlist, and reset from X in Icarus) need the
   full-design netlist of `make synth`, so they have not run on it.
