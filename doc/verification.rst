@@ -176,34 +176,36 @@ assertions on internal state (the merge pipeline registers, the copy index) that
      - the list is in strict key order with live entries first, holds min(old + incoming, ``N_OUT``) entries, and a
        marked incoming entry sits at its rank while that is below ``N_OUT`` and is gone after
      - smtbmc yices, k-induction depth 4
-     - reduced package, 6 list entries, 3 incoming
-     - 9 s
+     - reduced package, 8 list entries, 3 incoming
+     - 50 s
    * - ``dpf_sort_merge_cover``
      - a full list with a marked entry that fell off, and one at the last place, are both reachable
      - smtbmc yices, cover depth 16
      - as ``dpf_sort_merge``
-     - 3 s
+     - 2 s
 
 Times are wall-clock on the shared build machine. At full size the commit bound is 256 + 11 x ``ORBIT_BX`` cycles
 (39,460 with 3564 bunch crossings per orbit), counted from the first cycle with the inactive bank empty, which is the
 cycle after the last event on it ends.
 
 The sector merge and the commit engine are proved on the shipped modules read with a reduced stand-in for
-``dpf_pkg`` (``formal/dpf_pkg_merge.sv`` and ``formal/dpf_pkg_commit.sv``), because the 64 by 32 comparators of the
-full list and the 5,000-bit live banks with their word map do not decide in time. The merge model leaves out the
+``dpf_pkg`` (``formal/dpf_pkg_merge.sv`` and ``formal/dpf_pkg_commit.sv``), because the merge network of the full
+list and the 5,000-bit live banks with their word map do not decide in time. The merge model leaves out the
 following:
 
-* the sizes, 6 list entries and 3 incoming instead of 64 and 32, with 2-bit pT, region number and slot instead of
-  16, 4 and 6 bits, so at most four regions merge into an event;
-* the candidate fields other than valid and pT, which travel in the same OR of the place stage as pT;
+* the sizes, 8 list entries and 3 incoming instead of 64 and 32, with 2-bit pT, region number and slot instead of
+  16, 4 and 6 bits, so at most four regions merge into an event and the network has four levels (one, two and one
+  per cycle) instead of seven;
+* the candidate fields other than valid and pT, which travel through the network with pT;
 * the sorter around the merge, which is replaced by assumptions: merges at least three cycles apart with the region
   and its number held, a region used at most once per event, and each ranked region in strict (pT, slot) order.
 
 Any incoming entry may be marked, so the marked-entry property together with the list size says that after every
-merge the list holds exactly the ``N_OUT`` best entries of the event, each once. In the commit model each live bank
-holds one bit per configuration word, so the 256-cycle copy and the choice of bank are those of the RTL while the
-word map is not. The timing unit is replaced by a free-running orbit counter, and slot starts and event ends are free
-within the in-flight limit, which covers any event latency.
+merge the list holds exactly the ``N_OUT`` best entries of the event, each once. The merge helpers hold each pipeline
+register equal to the network levels before it, which the wrapper computes again from the list and the held region.
+In the commit model each live bank holds one bit per configuration word, so the 256-cycle copy and the choice of bank
+are those of the RTL while the word map is not. The timing unit is replaced by a free-running orbit counter, and slot
+starts and event ends are free within the in-flight limit, which covers any event latency.
 
 The bound checkers carry the same properties as concurrent assertions, so every top-level and unit test checks them
 at full size:

@@ -17,8 +17,7 @@ module dpf_sort_merge_formal
 
   localparam int unsigned KEY_W = PT_W + REGION_W + SLOT_W;
   localparam int unsigned COUNT_W = $clog2(N_OUT + N_REGION_CANDS + 1);
-  localparam int unsigned IN_COUNT_W = $clog2(N_REGION_CANDS + 1);
-  localparam int unsigned LIST_COUNT_W = $clog2(N_OUT + 1);
+  localparam int unsigned LEVELS = $clog2(N_OUT) + 1;
   localparam int unsigned REGIONS = 2 ** REGION_W;
 
   dpf_cand_t in_cand[N_REGION_CANDS];
@@ -61,14 +60,10 @@ module dpf_sort_merge_formal
 
   logic [KEY_W-1:0] list_key[N_OUT];
   logic [KEY_W-1:0] in_key[N_REGION_CANDS];
-  logic [N_OUT-1:0] beats[N_REGION_CANDS];
 
   always_comb begin
     for (int i = 0; i < N_OUT; i++) list_key[i] = key(list_cand[i].pt, list_region[i], dut.list_slot[i]);
-    for (int j = 0; j < N_REGION_CANDS; j++) begin
-      in_key[j] = key(in_pt[j], region, in_slot_free[j]);
-      for (int i = 0; i < N_OUT; i++) beats[j][i] = in_key[j] > list_key[i];
-    end
+    for (int j = 0; j < N_REGION_CANDS; j++) in_key[j] = key(in_pt[j], region, in_slot_free[j]);
   end
 
   // Environment
@@ -218,8 +213,45 @@ module dpf_sort_merge_formal
     end
   end
 
+  // Network of the merge on the held region and the list, for the induction helpers
+  // Row l holds the keys after l levels, and row 0 the list. A dead entry has an all-zero key here, while the RTL
+  // clears only its valid bit. The live entries take the same places either way, so the helpers compare live keys
+  // only. The cuts are those of the RTL.
+  localparam int unsigned CUT_1 = (LEVELS + 3) / 3 - 1;
+  localparam int unsigned CUT_2 = (2 * LEVELS + 4) / 3 - 1;
+
+  logic [KEY_W:0] network[LEVELS+1][N_OUT];
+  logic [KEY_W:0] cut_1_key[N_OUT];
+  logic [KEY_W:0] cut_2_key[N_OUT];
+
+  always_comb begin
+    for (int i = 0; i < N_OUT; i++) begin
+      logic [KEY_W:0] theirs;
+      network[0][i] = (list_cand[i].valid && !held_first) ? {1'b1, list_key[i]} : '0;
+      theirs = '0;
+      for (int j = 0; j < N_REGION_CANDS; j++) begin
+        if (j == N_OUT - 1 - i && held_valid[j]) theirs = {1'b1, key(held_pt[j], held_region, held_slot[j])};
+      end
+      network[1][i] = (network[0][i] > theirs) ? network[0][i] : theirs;
+    end
+    for (int l = 1; l < LEVELS; l++) begin
+      for (int i = 0; i < N_OUT; i++) begin
+        logic [KEY_W:0] partner;
+        partner = network[l][i^(N_OUT>>l)];
+        if ((i & (N_OUT >> l)) == 0) network[l+1][i] = (network[l][i] > partner) ? network[l][i] : partner;
+        else network[l+1][i] = (network[l][i] > partner) ? partner : network[l][i];
+      end
+    end
+    for (int i = 0; i < N_OUT; i++) begin
+      cut_1_key[i] = dut.cut_1_q[i].cand.valid ?
+          {1'b1, key(dut.cut_1_q[i].cand.pt, dut.cut_1_q[i].region, dut.cut_1_q[i].slot)} : '0;
+      cut_2_key[i] = dut.cut_2_q[i].cand.valid ?
+          {1'b1, key(dut.cut_2_q[i].cand.pt, dut.cut_2_q[i].region, dut.cut_2_q[i].slot)} : '0;
+    end
+  end
+
   // Induction helpers
-  // The list holds still while a merge runs, and the pipeline registers match the held region against it.
+  // The list holds still while a merge runs, and each pipeline register holds the levels before it.
   always_comb begin
     if (started && !rst) begin
       assert (dut.stage_valid == busy);
@@ -233,9 +265,7 @@ module dpf_sort_merge_formal
         assert (expected_count == saturate((held_first ? '0 : list_count) + in_count));
         assert (used[held_region]);
         for (int i = 0; i < N_OUT; i++) begin
-          assert (dut.list_live_q[i] == (list_cand[i].valid && !held_first));
           if (list_cand[i].valid && !held_first) assert (used[list_region[i]] && list_region[i] != held_region);
-          for (int j = 0; j < N_REGION_CANDS; j++) assert (dut.in_beats_q[j][i] == beats[j][i]);
         end
         if (tracked_here) begin
           assert (tracking && tracked_region == held_region);
@@ -250,19 +280,9 @@ module dpf_sort_merge_formal
           end
         end
       end
-      if (busy[1]) begin
-        for (int i = 0; i < N_OUT; i++) begin
-          logic [IN_COUNT_W-1:0] shift;
-          shift = '0;
-          for (int j = 0; j < N_REGION_CANDS; j++) shift += IN_COUNT_W'(in_valid[j] && beats[j][i]);
-          assert (dut.list_shift_q[i] == shift);
-        end
-        for (int j = 0; j < N_REGION_CANDS; j++) begin
-          logic [LIST_COUNT_W-1:0] place;
-          place = '0;
-          for (int i = 0; i < N_OUT; i++) place += LIST_COUNT_W'(!held_first && list_cand[i].valid && !beats[j][i]);
-          assert (dut.in_shift_q[j] == place);
-        end
+      for (int i = 0; i < N_OUT; i++) begin
+        if (busy[0]) assert (cut_1_key[i] == network[CUT_1][i]);
+        if (busy[1]) assert (cut_2_key[i] == network[CUT_2][i]);
       end
     end
   end

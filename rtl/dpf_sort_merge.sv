@@ -1,8 +1,8 @@
 // Running sector list of one event, merged with one ranked region at a time.
-// Each merge compares every list entry with every incoming entry, so the new place of an entry is its old place plus
-// the number of entries of the other list that beat it. Entries placed at 64 or beyond fall off the list. A merge
-// takes MERGE_LAT cycles, and the incoming region must hold its entries during that time. A merge flagged first
-// starts from an empty list.
+// Both the list and the region are sorted best first, so when we pair list place i with incoming entry N_OUT-1-i
+// and keep the better of each pair, we hold the best N_OUT entries as a bitonic sequence. log2(N_OUT) half-cleaner
+// stages then sort it, and the network is spread over the MERGE_LAT cycles of a merge. The region is read in the
+// cycle of start only, and a merge flagged first starts from an empty list.
 module dpf_sort_merge
   import dpf_pkg::*;
 #(
@@ -22,24 +22,35 @@ module dpf_sort_merge
     output logic [REGION_W-1:0] list_region[N_OUT]
 );
 
-  localparam int unsigned KEY_W = PT_W + REGION_W + SLOT_W;
-  localparam int unsigned IN_COUNT_W = $clog2(N_REGION_CANDS + 1);
-  localparam int unsigned LIST_COUNT_W = $clog2(N_OUT + 1);
-  localparam int unsigned PLACE_W = $clog2(N_OUT + N_REGION_CANDS);
+  localparam int unsigned KEY_W = 1 + PT_W + REGION_W + SLOT_W;
+  localparam int unsigned STAGES = $clog2(N_OUT);
+  localparam int unsigned LEVELS = STAGES + 1;
 
-  logic [MERGE_LAT-2:0] stage_valid;
+  // First network level of the second and of the third cycle, 2/3/2 levels at the default size
+  localparam int unsigned CUT_1 = (LEVELS + 3) / 3 - 1;
+  localparam int unsigned CUT_2 = (2 * LEVELS + 4) / 3 - 1;
 
-  // Higher key wins: pT first, then the lower region, then the lower slot
-  function automatic logic [KEY_W-1:0] sort_key(input logic [PT_W-1:0] pt, input logic [REGION_W-1:0] region,
-                                                input logic [SLOT_W-1:0] slot);
-    return {pt, ~region, ~slot};
+  if (N_OUT != 2 ** STAGES || N_OUT < 4 || N_REGION_CANDS > N_OUT) begin : gen_size_check
+    $error("dpf_sort_merge: N_OUT must be a power of two of at least 4 and N_REGION_CANDS at most N_OUT");
+  end
+
+  typedef struct packed {
+    dpf_cand_t cand;
+    logic [REGION_W-1:0] region;
+    logic [SLOT_W-1:0] slot;
+  } entry_t;
+
+  // Valid first, then pT, then the lower region, then the lower slot
+  function automatic logic [KEY_W-1:0] key_of(input entry_t entry);
+    return {entry.cand.valid, entry.cand.pt, ~entry.region, ~entry.slot};
   endfunction
 
+  logic [MERGE_LAT-2:0] stage_valid;
   logic [N_OUT-1:0][SLOT_W-1:0] list_slot;
-  logic [N_OUT-1:0] list_live_q;
-  logic [N_REGION_CANDS-1:0][N_OUT-1:0] in_beats_q;
-  logic [N_OUT-1:0][IN_COUNT_W-1:0] list_shift_q;
-  logic [N_REGION_CANDS-1:0][LIST_COUNT_W-1:0] in_shift_q;
+  entry_t list_entry[N_OUT];
+  entry_t in_entry[N_OUT];
+  entry_t cut_1_q[N_OUT];
+  entry_t cut_2_q[N_OUT];
 
   // Control
   always_ff @(posedge clk) begin
@@ -50,72 +61,88 @@ module dpf_sort_merge
     end
   end
 
-  // Compare
+  // Network inputs
+  // Only the valid bit of a dead entry is cleared. The live entries come out of the network in the same places
+  // whatever the dead ones hold, and the write-back clears every dead place, so we save the gates on the other bits.
+  always_comb begin
+    for (int unsigned i = 0; i < N_OUT; i++) begin
+      list_entry[i].cand = list_cand[i];
+      list_entry[i].cand.valid = list_cand[i].valid & ~first;
+      list_entry[i].region = list_region[i];
+      list_entry[i].slot = list_slot[i];
+      in_entry[i] = '0;
+    end
+    for (int unsigned j = 0; j < N_REGION_CANDS; j++) begin
+      in_entry[N_OUT-1-j].cand   = in_cand[j];
+      in_entry[N_OUT-1-j].region = in_region;
+      in_entry[N_OUT-1-j].slot   = in_slot[j];
+    end
+  end
+
+  // Network
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    entry_t result[N_OUT];
+
+    if (l == 0) begin : g_best
+      always_comb begin
+        for (int unsigned i = 0; i < N_OUT; i++) begin
+          result[i] = (key_of(list_entry[i]) > key_of(in_entry[i])) ? list_entry[i] : in_entry[i];
+        end
+      end
+    end else begin : g_clean
+      localparam int unsigned SPAN = N_OUT >> l;
+      entry_t source[N_OUT];
+
+      if (l == CUT_1) begin : g_from_cut_1
+        assign source = cut_1_q;
+      end else if (l == CUT_2) begin : g_from_cut_2
+        assign source = cut_2_q;
+      end else begin : g_from_level
+        assign source = g_level[l-1].result;
+      end
+
+      always_comb begin
+        for (int unsigned pair = 0; pair < N_OUT / 2; pair++) begin
+          logic [STAGES-1:0] high;
+          logic [STAGES-1:0] low;
+          high = STAGES'((pair / SPAN) * 2 * SPAN + pair % SPAN);
+          low  = high + STAGES'(SPAN);
+          if (key_of(source[high]) > key_of(source[low])) begin
+            result[high] = source[high];
+            result[low]  = source[low];
+          end else begin
+            result[high] = source[low];
+            result[low]  = source[high];
+          end
+        end
+      end
+    end
+  end
+
+  // Pipeline registers
   always_ff @(posedge clk) begin
     if (start) begin
-      for (int unsigned i = 0; i < N_OUT; i++) begin
-        list_live_q[i] <= list_cand[i].valid & ~first;
-      end
-      for (int unsigned j = 0; j < N_REGION_CANDS; j++) begin
-        for (int unsigned i = 0; i < N_OUT; i++) begin
-          in_beats_q[j][i] <= sort_key(in_cand[j].pt, in_region, in_slot[j]) >
-              sort_key(list_cand[i].pt, list_region[i], list_slot[i]);
-        end
-      end
+      cut_1_q <= g_level[CUT_1-1].result;
     end
-  end
-
-  // Count
-  always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      for (int unsigned i = 0; i < N_OUT; i++) begin
-        logic [IN_COUNT_W-1:0] count;
-        count = '0;
-        for (int unsigned j = 0; j < N_REGION_CANDS; j++) begin
-          count = count + IN_COUNT_W'(in_cand[j].valid && in_beats_q[j][i]);
-        end
-        list_shift_q[i] <= count;
-      end
-      for (int unsigned j = 0; j < N_REGION_CANDS; j++) begin
-        logic [LIST_COUNT_W-1:0] count;
-        count = '0;
-        for (int unsigned i = 0; i < N_OUT; i++) begin
-          count = count + LIST_COUNT_W'(list_live_q[i] && !in_beats_q[j][i]);
-        end
-        in_shift_q[j] <= count;
-      end
+      cut_2_q <= g_level[CUT_2-1].result;
     end
   end
 
-  // Place
+  // Write-back
   for (genvar p = 0; p < N_OUT; p++) begin : g_place
     always_ff @(posedge clk) begin
       if (rst) begin
         list_cand[p].valid <= 1'b0;
       end else if (stage_valid[1]) begin
-        dpf_cand_t cand;
-        logic [REGION_W-1:0] region;
-        logic [SLOT_W-1:0] slot;
-        cand   = '0;
-        region = '0;
-        slot   = '0;
-        for (int unsigned i = 0; i <= p; i++) begin
-          if (p - i <= N_REGION_CANDS && list_live_q[i] && PLACE_W'(list_shift_q[i]) == PLACE_W'(p - i)) begin
-            cand   = cand | list_cand[i];
-            region = region | list_region[i];
-            slot   = slot | list_slot[i];
-          end
+        entry_t entry;
+        entry = g_level[LEVELS-1].result[p];
+        if (!entry.cand.valid) begin
+          entry = '0;
         end
-        for (int unsigned j = 0; j < N_REGION_CANDS && j <= p; j++) begin
-          if (in_cand[j].valid && PLACE_W'(in_shift_q[j]) == PLACE_W'(p - j)) begin
-            cand   = cand | in_cand[j];
-            region = region | in_region;
-            slot   = slot | in_slot[j];
-          end
-        end
-        list_cand[p]   <= cand;
-        list_region[p] <= region;
-        list_slot[p]   <= slot;
+        list_cand[p]   <= entry.cand;
+        list_region[p] <= entry.region;
+        list_slot[p]   <= entry.slot;
       end
     end
   end
