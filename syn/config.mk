@@ -9,6 +9,8 @@ export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(addprefix $(abspath $(SYN_DIR)..)/,$(shell $(SYN_DIR)../scripts/filelist.sh))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 export SYNTH_ARGS = -noabc
+# Every module is synthesized once and kept, so the identical units of the lanes are not optimized one by one
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
 # Reduced sizes for layout are chosen with these parameters
