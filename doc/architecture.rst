@@ -101,12 +101,13 @@ Pile-up weighting
    from the region's median in RMS units.
 
 Sorter and output
-   The sorter drops the halo candidates, ranks each region's remaining candidates, keeps 32, and merges them into
-   the event's sector list of 64. A home object carried by a dropped halo candidate (for example a home cluster
-   absorbed by a track of the next region) is counted as linked across a boundary, so no object is ever credited to
-   another region's candidate. The output formatter sends the 64 candidate words and two trailer words back to back.
-   Every object that is not represented by an output candidate is counted by cause, and the first trailer word
-   carries the exact total.
+   The sorter drops the halo candidates, sorts each region's remaining candidates by pT in a bitonic network padded
+   to 64 entries, keeps the first 32, and merges them into the event's sector list of 64. The network has a register
+   every three comparator levels, so a region's ranking takes eight cycles. A home object carried by a dropped halo
+   candidate (for example a home cluster absorbed by a track of the next region) is counted as linked across a
+   boundary, so no object is ever credited to another region's candidate. The output formatter sends the 64 candidate
+   words and two trailer words back to back. Every object that is not represented by an output candidate is counted
+   by cause, and the first trailer word carries the exact total.
 
    A particle on a region boundary comes out once: the region that is home to its track (or, without a track, to its
    cluster or muon) emits it, and the neighbour links the same objects but drops the result. Both regions agree only

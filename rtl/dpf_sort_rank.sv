@@ -1,15 +1,14 @@
 // Per-region ranking of one lane's candidates.
-// We drop halo and removed candidates and rank the rest by pairwise comparison, a candidate's rank being the number
-// of candidates that beat it (higher pT, or equal pT in a lower slot). The 32 best are placed in rank order and the
-// objects represented by the others are counted as region truncations. The objects of the halo candidates are
-// counted apart as linked across a boundary. A record enters every 11 cycles and its result appears four cycles
-// later, held until the next result.
+// We zero every candidate that cannot be output (invalid, halo or removed) and sort the record, padded to a power of
+// two, with a bitonic network on {eligible, pT, inverted slot}, so equal pT puts the lower slot first. The network is
+// registered every three comparator levels and only its first 32 outputs are used, so synthesis drops the lower half
+// of the last merge. The objects behind the kept, truncated and halo candidates are summed on the way.
 module dpf_sort_rank
   import dpf_pkg::*;
 #(
-    parameter  int unsigned N_CAND = 56,
-    localparam int unsigned SLOT_W = $clog2(N_CAND),
-    localparam int unsigned RANK_W = $clog2(N_CAND + 1)
+    parameter  int unsigned N_CAND  = 56,
+    parameter  int unsigned LATENCY = 8,
+    localparam int unsigned SLOT_W  = $clog2(N_CAND)
 ) (
     input logic clk,
     input logic rst,
@@ -25,19 +24,89 @@ module dpf_sort_rank
     output logic [COUNT_W-1:0] out_boundary
 );
 
-  localparam int unsigned KEEP_W = $clog2(N_REGION_CANDS);
+  localparam int unsigned LOG_P = $clog2(N_CAND);
+  localparam int unsigned P = 1 << LOG_P;
+  localparam int unsigned LEVELS = LOG_P * (LOG_P + 1) / 2;
+  localparam int unsigned STAGE_LEVELS = 3;
+  localparam int unsigned STAGES = (LEVELS + STAGE_LEVELS - 1) / STAGE_LEVELS;
+  localparam int unsigned LAST_MERGE = LEVELS - LOG_P;
 
-  logic [2:0] stage_valid;
+  typedef struct packed {
+    dpf_cand_t cand;
+    logic [SLOT_W-1:0] slot;
+  } entry_t;
 
-  dpf_cand_t [N_CAND-1:0] cand_q;
-  logic [N_CAND-1:0] eligible_q;
+  typedef entry_t [P-1:0] net_t;
+  typedef logic [P-1:0][COUNT_W-1:0] terms_t;
 
-  // Pairwise order, ge_q[i][j] for i < j means candidate i beats candidate j
-  logic [N_CAND-1:0][N_CAND-1:0] ge_q;
+  // The counts take the kept set from the upper half of the last stage's input, which needs the first level of the
+  // last merge to lie in an earlier stage and the kept set to be exactly half the network.
+  if (P != 2 * N_REGION_CANDS || LAST_MERGE >= STAGE_LEVELS * (STAGES - 1)) begin : gen_size_check
+    $error("dpf_sort_rank: N_CAND must be %0d to %0d", N_REGION_CANDS + 1, 2 * N_REGION_CANDS);
+  end
+  if (LATENCY != STAGES + 1) begin : gen_latency_check
+    $error("dpf_sort_rank: the network takes %0d cycles, not LATENCY", STAGES + 1);
+  end
 
-  logic [N_CAND-1:0][RANK_W-1:0] rank_q;
-  logic [N_CAND-1:0] keep_q;
-  logic [COUNT_W-1:0] boundary_q;
+  function automatic logic [SLOT_W+PT_W:0] sort_key(input entry_t entry);
+    return {entry.cand.valid, entry.cand.pt, ~entry.slot};
+  endfunction
+
+  // Network levels from first up to but not including last, highest key first
+  function automatic net_t sort_levels(input net_t data, input int first, input int last);
+    int level;
+    level = 0;
+    for (int block_log = 1; block_log <= int'(LOG_P); block_log++) begin
+      for (int span_log = block_log - 1; span_log >= 0; span_log--) begin
+        if (level >= first && level < last) begin
+          for (int i = 0; i < int'(P); i++) begin
+            int partner;
+            partner = i ^ (1 << span_log);
+            if (partner > i) begin
+              logic descending;
+              logic swap;
+              descending = ((i >> block_log) & 1) == 0;
+              swap = descending ? sort_key(data[partner]) > sort_key(data[i]) :
+                  sort_key(data[i]) > sort_key(data[partner]);
+              if (swap) begin
+                entry_t entry;
+                entry = data[i];
+                data[i] = data[partner];
+                data[partner] = entry;
+              end
+            end
+          end
+        end
+        level++;
+      end
+    end
+    return data;
+  endfunction
+
+  // Balanced adder tree
+  function automatic logic [COUNT_W-1:0] tree_sum(input terms_t terms);
+    for (int width = int'(P) / 2; width > 0; width /= 2) begin
+      for (int i = 0; i < width; i++) begin
+        terms[i] = terms[2*i] + terms[2*i+1];
+      end
+    end
+    return terms[0];
+  endfunction
+
+  // Objects of one half of the network
+  function automatic terms_t half_nobj(input net_t data, input int upper);
+    terms_t terms;
+    terms = '0;
+    for (int i = 0; i < int'(P) / 2; i++) begin
+      terms[i] = COUNT_W'(data[upper*int'(P)/2+i].cand.nobj);
+    end
+    return terms;
+  endfunction
+
+  logic [STAGES-1:0] stage_valid;
+  net_t net_q[STAGES];
+  logic [N_CAND-1:0][1:0] halo_nobj_q;
+  logic [STAGES-1:1][COUNT_W-1:0] boundary_q;
 
   // Control
   always_ff @(posedge clk) begin
@@ -45,94 +114,67 @@ module dpf_sort_rank
       stage_valid <= '0;
       out_valid   <= 1'b0;
     end else begin
-      stage_valid <= {stage_valid[1:0], in_valid};
-      out_valid   <= stage_valid[2];
+      stage_valid <= {stage_valid[STAGES-2:0], in_valid};
+      out_valid   <= stage_valid[STAGES-1];
     end
   end
 
-  // Capture, held until the next record
+  // Capture, padding entries stay zero
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      for (int unsigned i = 0; i < N_CAND; i++) begin
-        cand_q[i] <= in_cand[i];
-        eligible_q[i] <= in_cand[i].valid & ~in_cand[i].halo & ~in_cand[i].removed;
+      net_q[0] <= '0;
+      for (int i = 0; i < int'(N_CAND); i++) begin
+        if (in_cand[i].valid && !in_cand[i].halo && !in_cand[i].removed) begin
+          net_q[0][i].cand <= in_cand[i];
+          net_q[0][i].slot <= SLOT_W'(i);
+        end
+        halo_nobj_q[i] <= (in_cand[i].valid && in_cand[i].halo) ? in_cand[i].nobj : '0;
       end
     end
   end
 
-  for (genvar i = 0; i < N_CAND; i++) begin : g_cand
-    // Compare
-    always_ff @(posedge clk) begin
-      if (stage_valid[0]) begin
-        for (int unsigned j = 0; j < N_CAND; j++) begin
-          ge_q[i][j] <= (j > i) && (cand_q[i].pt >= cand_q[j].pt);
+  // Network stages
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    localparam int FIRST = STAGE_LEVELS * s;
+    localparam int LAST = (FIRST + STAGE_LEVELS < LEVELS) ? FIRST + STAGE_LEVELS : LEVELS;
+
+    logic [COUNT_W-1:0] boundary;
+
+    if (s == 0) begin : g_first
+      always_comb begin
+        terms_t terms;
+        terms = '0;
+        for (int i = 0; i < int'(N_CAND); i++) begin
+          terms[i] = COUNT_W'(halo_nobj_q[i]);
         end
+        boundary = tree_sum(terms);
       end
+    end else begin : g_later
+      assign boundary = boundary_q[s];
     end
 
-    // Rank
-    always_ff @(posedge clk) begin
-      if (stage_valid[1]) begin
-        logic [RANK_W-1:0] rank;
-        rank = '0;
-        for (int j = 0; j < i; j++) begin
-          rank = rank + RANK_W'(eligible_q[j] && ge_q[j][i]);
+    if (s + 1 < STAGES) begin : g_inner
+      always_ff @(posedge clk) begin
+        if (stage_valid[s]) begin
+          net_q[s+1] <= sort_levels(net_q[s], FIRST, LAST);
+          boundary_q[s+1] <= boundary;
         end
-        for (int j = i + 1; j < int'(N_CAND); j++) begin
-          rank = rank + RANK_W'(eligible_q[j] && !ge_q[i][j]);
-        end
-        rank_q[i] <= rank;
-        keep_q[i] <= eligible_q[i] && (rank < RANK_W'(N_REGION_CANDS));
       end
-    end
-  end
-
-  // Objects of halo candidates, removed or not
-  always_ff @(posedge clk) begin
-    if (stage_valid[1]) begin
-      logic [COUNT_W-1:0] boundary;
-      boundary = '0;
-      for (int unsigned i = 0; i < N_CAND; i++) begin
-        if (cand_q[i].valid && cand_q[i].halo) boundary = boundary + COUNT_W'(cand_q[i].nobj);
-      end
-      boundary_q <= boundary;
-    end
-  end
-
-  // Place and count
-  always_ff @(posedge clk) begin
-    if (stage_valid[2]) begin
-      logic [COUNT_W-1:0] region_trunc;
-      logic [COUNT_W-1:0] kept_nobj;
-      for (int unsigned k = 0; k < N_REGION_CANDS; k++) begin
-        dpf_cand_t cand;
-        logic [SLOT_W-1:0] slot;
-        cand = '0;
-        slot = '0;
-        for (int unsigned i = 0; i < N_CAND; i++) begin
-          if (keep_q[i] && rank_q[i][KEEP_W-1:0] == KEEP_W'(k)) begin
-            cand = cand | cand_q[i];
-            slot = slot | SLOT_W'(i);
+    end else begin : g_last
+      // Halo and removed are already clear, because those candidates were zeroed at capture
+      always_ff @(posedge clk) begin
+        if (stage_valid[s]) begin
+          net_t data;
+          data = sort_levels(net_q[s], FIRST, LAST);
+          for (int k = 0; k < int'(N_REGION_CANDS); k++) begin
+            out_cand[k] <= data[k].cand;
+            out_slot[k] <= data[k].slot;
           end
-        end
-        cand.halo = 1'b0;
-        cand.removed = 1'b0;
-        out_cand[k] <= cand;
-        out_slot[k] <= slot;
-      end
-
-      region_trunc = '0;
-      kept_nobj = '0;
-      for (int unsigned i = 0; i < N_CAND; i++) begin
-        if (keep_q[i]) begin
-          kept_nobj = kept_nobj + COUNT_W'(cand_q[i].nobj);
-        end else if (eligible_q[i]) begin
-          region_trunc = region_trunc + COUNT_W'(cand_q[i].nobj);
+          out_kept_nobj <= tree_sum(half_nobj(net_q[s], 0));
+          out_region_trunc <= tree_sum(half_nobj(net_q[s], 1));
+          out_boundary <= boundary;
         end
       end
-      out_region_trunc <= region_trunc;
-      out_kept_nobj <= kept_nobj;
-      out_boundary <= boundary_q;
     end
   end
 

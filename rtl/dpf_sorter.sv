@@ -25,10 +25,12 @@ module dpf_sorter
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int unsigned MERGE_LAT = 3;
 
-  // The list is read 10 cycles after the event's last record and the sums one cycle later. A lane 1 merge has
-  // finished by then, and the next event's first record comes 11 cycles after the last one at the earliest, so its
-  // merge starts at cycle 15 and rewrites the list at the end of cycle 17.
-  localparam int unsigned READ_AT = 10;
+  // The list is read when lane 1's last merge has finished, RANK_LAT + 2 * MERGE_LAT = 14 cycles after the event's
+  // last record, and the sums one cycle later. The next event's first record comes 11 cycles after the last one at
+  // the earliest, so its merge starts at cycle 19, rewriting the sums at the end of that cycle and the list at the end
+  // of cycle 21.
+  localparam int unsigned RANK_LAT = 8;
+  localparam int unsigned READ_AT = RANK_LAT + 2 * MERGE_LAT;
   localparam int unsigned HANDOVER_AT = SORT_LAT - 1;
 
   // Event boundaries
@@ -104,7 +106,8 @@ module dpf_sorter
     end
 
     dpf_sort_rank #(
-        .N_CAND(N_CAND)
+        .N_CAND (N_CAND),
+        .LATENCY(RANK_LAT)
     ) u_rank (
         .clk(clk),
         .rst(rst),
