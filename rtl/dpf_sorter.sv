@@ -25,10 +25,12 @@ module dpf_sorter
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int unsigned MERGE_LAT = 3;
 
-  // The list is read 10 cycles after the event's last record and the sums one cycle later. A lane 1 merge has
-  // finished by then, and the next event's first record comes 11 cycles after the last one at the earliest, so its
-  // merge starts at cycle 15 and rewrites the list at the end of cycle 17.
-  localparam int unsigned READ_AT = 10;
+  // The list is read when lane 1's last merge has finished, RANK_LAT + 2 * MERGE_LAT = 14 cycles after the event's
+  // last record, and the sums one cycle later. The next event's first record comes 11 cycles after the last one at
+  // the earliest, so its merge starts at cycle 19, rewriting the sums at the end of that cycle and the list at the end
+  // of cycle 21.
+  localparam int unsigned RANK_LAT = 8;
+  localparam int unsigned READ_AT = RANK_LAT + 2 * MERGE_LAT;
   localparam int unsigned HANDOVER_AT = SORT_LAT - 1;
 
   // Event boundaries
@@ -104,7 +106,8 @@ module dpf_sorter
     end
 
     dpf_sort_rank #(
-        .N_CAND(N_CAND)
+        .N_CAND (N_CAND),
+        .LATENCY(RANK_LAT)
     ) u_rank (
         .clk(clk),
         .rst(rst),
@@ -135,11 +138,12 @@ module dpf_sorter
     end
   end
 
-  // Merge lane select, held while the merge runs
+  // Merge lane and region, held while the merge runs
   logic merge_start;
   logic [LANE_W-1:0] launch_lane;
   logic [LANE_W-1:0] merge_lane_q;
   logic [LANE_W-1:0] merge_lane;
+  logic [REGION_W-1:0] merge_region_q;
 
   always_comb begin
     merge_start = |launch;
@@ -154,7 +158,8 @@ module dpf_sorter
 
   always_ff @(posedge clk) begin
     if (merge_start) begin
-      merge_lane_q <= launch_lane;
+      merge_lane_q   <= launch_lane;
+      merge_region_q <= lane_region_q[launch_lane];
     end
   end
 
@@ -163,8 +168,10 @@ module dpf_sorter
   dpf_cand_t list_cand[N_OUT];
   logic [REGION_W-1:0] list_region[N_OUT];
 
+  // The merge reads its region again two cycles after the start, and a lane 1 merge can begin as late as the lane's
+  // next record, which rewrites lane_region_q. We therefore take the region from the start cycle.
   assign merge_first  = lane_first_q[merge_lane];
-  assign merge_region = lane_region_q[merge_lane];
+  assign merge_region = merge_start ? lane_region_q[launch_lane] : merge_region_q;
 
   dpf_sort_merge #(
       .SLOT_W(SLOT_W)
