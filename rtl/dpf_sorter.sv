@@ -138,12 +138,11 @@ module dpf_sorter
     end
   end
 
-  // Merge lane and region, held while the merge runs
+  // Merge lane select, held while the merge runs
   logic merge_start;
   logic [LANE_W-1:0] launch_lane;
   logic [LANE_W-1:0] merge_lane_q;
   logic [LANE_W-1:0] merge_lane;
-  logic [REGION_W-1:0] merge_region_q;
 
   always_comb begin
     merge_start = |launch;
@@ -158,8 +157,7 @@ module dpf_sorter
 
   always_ff @(posedge clk) begin
     if (merge_start) begin
-      merge_lane_q   <= launch_lane;
-      merge_region_q <= lane_region_q[launch_lane];
+      merge_lane_q <= launch_lane;
     end
   end
 
@@ -168,10 +166,8 @@ module dpf_sorter
   dpf_cand_t list_cand[N_OUT];
   logic [REGION_W-1:0] list_region[N_OUT];
 
-  // The merge reads its region again two cycles after the start, and a lane 1 merge can begin as late as the lane's
-  // next record, which rewrites lane_region_q. We therefore take the region from the start cycle.
   assign merge_first  = lane_first_q[merge_lane];
-  assign merge_region = merge_start ? lane_region_q[launch_lane] : merge_region_q;
+  assign merge_region = lane_region_q[merge_lane];
 
   dpf_sort_merge #(
       .SLOT_W(SLOT_W)
