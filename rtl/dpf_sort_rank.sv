@@ -104,7 +104,7 @@ module dpf_sort_rank
   endfunction
 
   logic [STAGES-1:0] stage_valid;
-  net_t net_q[STAGES];
+  net_t [STAGES-1:0] net_q;
   logic [N_CAND-1:0][1:0] halo_nobj_q;
   logic [STAGES-1:1][COUNT_W-1:0] boundary_q;
 

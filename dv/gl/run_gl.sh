@@ -33,11 +33,11 @@ mkdir -p "$work"
 status=0
 
 # Top-level test in Verilator
-# Verilator has no UDP support, so the cells are flattened into their Liberty functions first
+# Verilator has no UDP support, so the cells are rewritten from their Liberty functions first. The netlist keeps
+# its module hierarchy, so each unit is compiled once however often it is instantiated.
 start=$(date +%s)
-yosys -q -l "$work/flatten.log" -p "read_liberty -ignore_miss_func ${libs[*]}; read_verilog $netlist;
-  hierarchy -check -top dpf_top; flatten; opt_clean; rename dpf_top dpf_top_netlist;
-  write_verilog -noattr $work/dpf_top_netlist.v"
+yosys -q -l "$work/cells.log" -p "read_liberty -ignore_miss_func ${libs[*]}; read_verilog $netlist;
+  hierarchy -check -top dpf_top; rename dpf_top dpf_top_netlist; write_verilog -noattr $work/dpf_top_netlist.v"
 cat >"$work/gl.f" <<LIST
 -Wno-fatal
 +define+DPF_NETLIST_REGIONS=$regions
