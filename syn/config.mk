@@ -30,9 +30,9 @@ export PLACE_DENSITY = 0.60
 
 # Layout
 # UNIT selects one flat-ported unit for make pnr, given as its module and then its parameters. Units
-# over about 30,000 cells are not laid out (synthesized default sizes): apb_regs 37,995 cells,
-# commit_engine 78,279, sort_rank and sort_merge did not finish synthesis in 30 minutes, and the
-# lanes carry both configuration banks on more than 10,000 ports.
+# over about 30,000 cells are not laid out, because that is about what routes in an hour here (make synth
+# reports the cells of every module). The lanes also carry both configuration banks on more than 10,000
+# ports.
 UNIT ?=
 unit_crc32 = dpf_crc32
 unit_deskew_fifo = dpf_deskew_fifo WIDTH 71 DEPTH 17

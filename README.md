@@ -102,8 +102,8 @@ says otherwise.
 | boundary particles | output as inside one region | five particle kinds across every phi boundary, the phi wrap and an eta boundary, both ways round, on 8 builds | `make test` (`boundary_scan`) |
 | top-level tests | all pass | 72 of 72 over 8 builds (4 to 9 regions, 16 to 32 tracks), and 8 of 8 unit testbench runs | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
-| line and branch coverage | 90% | 99.6% (lines 424 of 424, branches 474 of 478), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
-| formal proofs | every job proved | 5 of 5 jobs pass: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge (k-induction depth 4, reduced package) and its cover run | `make formal` |
+| line and branch coverage | 90% | 99.4% (lines 424 of 424, branches 477 of 482), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
+| formal proofs | every job proved | 5 of 5 jobs pass: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed (M39 in a run of its own after its assertion was added), 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
 | CI run time | 10 min for lint, test and elab, 30 min in all | lint, test and elab 10.7 min (643 s, of which `make test` 606 s), all checks 20.9 min (1,252 s), on a clean clone with an empty HOME on the 8-core machine with two low-priority Yosys runs beside it (other jobs joined during coverage and mutants); the 10-minute aim is missed by 43 s | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | not measured: the full-design run did not finish (see known issues) | `make synth` |
