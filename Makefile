@@ -51,8 +51,9 @@ test:
 mutants:
 	scripts/run_mutants.sh $(BUILD)/mutants
 
+# Full default build, or one unit of syn/config.mk with UNIT=name
 synth:
-	syn/run_synth.sh $(BUILD)/synth
+	UNIT=$(UNIT) syn/run_synth.sh $(BUILD)/synth
 
 # Units laid out by make pnr, one at a time (names from syn/config.mk)
 PNR_UNITS ?= crc32 deskew_fifo region_sorter

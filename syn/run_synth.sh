@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# ASAP7 synthesis of the full default build and slow-corner timing at 440 MHz
+# ASAP7 synthesis and slow-corner timing at 440 MHz of the full default build, or of the unit named by UNIT
 set -euo pipefail
 cd "$(dirname "$0")/.."
 work=$(realpath -m "${1:-build/synth}")

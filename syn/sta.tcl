@@ -3,7 +3,10 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_synth.sdc
 
 # The reset nets have no buffer tree before placement, so their fanout delay is not meaningful yet
-set_false_path -from [get_ports {rst_core rst_apb}]
+set resets [get_ports -quiet {rst rst_core rst_apb}]
+if {[llength $resets] > 0} {
+  set_false_path -from $resets
+}
 
 report_checks -path_delay max -group_path_count 20 -format end -fields {slew cap}
 report_checks -path_delay max -group_path_count 3 -format full_clock_expanded

@@ -82,7 +82,7 @@ unit benches. Logs go to `build/results/`. Single cases run by hand, for example
 | `make coverage` | line, branch and cover point coverage of the default build |
 | `make formal` | SymbiYosys proofs in `formal/` |
 | `make mutants` | runs the mutant table in `mutants/table.csv` |
-| `make synth` | ASAP7 synthesis of the full default build and slow-corner timing at 440 MHz (outside CI) |
+| `make synth` | ASAP7 synthesis of the full default build, or of one unit with `UNIT=name` (names in `syn/config.mk`), and slow-corner timing at 440 MHz (outside CI) |
 | `make pnr` | ASAP7 layout of the units named in `PNR_UNITS` with the OpenROAD flow, and its report (outside CI) |
 | `make gl GL_NETLIST=...` | gate-level top-level test and reset from X of a synthesized netlist (outside CI) |
 
@@ -104,9 +104,9 @@ says otherwise.
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
 | line and branch coverage | 90% | 99.4% (lines 424 of 424, branches 477 of 482), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
 | formal proofs | every job proved | 5 of 5 jobs pass: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
-| planted test bugs | every mutant killed or proved equivalent | 28 killed (M39 in a run of its own after its assertion was added), 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
+| planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
 | CI run time | 10 min for lint, test and elab, 30 min in all | lint, test and elab 10.7 min (643 s, of which `make test` 606 s), all checks 20.9 min (1,252 s), on a clean clone with an empty HOME on the 8-core machine with two low-priority Yosys runs beside it (other jobs joined during coverage and mutants); the 10-minute aim is missed by 43 s | `.ci/run` |
-| synthesis at 440 MHz | no negative slack at the slow corner | not measured: the full-design run did not finish (see known issues) | `make synth` |
+| synthesis at 440 MHz | no negative slack at the slow corner | units synthesized and timed alone before placement: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, ranking 258,264 and linker lane 214,883 meet (worst slack 218 ps, in the register file); the pile-up lane (320,790 cells) misses by 1,584.5 ps on 864 endpoints; no full-design figure yet (see known issues) | `make synth UNIT=...` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | CRC (451 cells), deskew FIFO (6,299) and region sorter (13,873) pass at WC and BC, worst setup slack 22.6 ps at WC and worst hold 21.2 ps at WC, no DRC, no unrouted net; larger units not laid out (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
@@ -117,23 +117,28 @@ their reasons in `dv/coverage/exclusions.txt`.
 Failing tests and proofs that stay in the suite are listed in `dv/known_issues.txt`, and the runners report them
 without failing. The rest of the list is here.
 
-- The full default build has not been synthesized to the end, so there is no full-design timing, cell or flop
-  figure at 440 MHz. With the lane buffers rewritten as flops the flow's memory limit no longer stops `make synth`,
-  but its one run was still in Yosys's coarse optimization passes after 2 h 20 min on a machine shared with other
-  runs. Unit runs show where the size lies: the linker lane synthesizes to 204,672 cells, the
-  commit engine to 78,279 and the APB register file to 37,995, while the per-region ranking (`dpf_sort_rank`), the
-  sector merge (`dpf_sort_merge`) and the pile-up lane did not finish synthesis within 30 minutes each. One unit run
-  of `dpf_sort_rank` at 440 MHz gave a worst setup slack of -72.5 ps (TNS -182 ps) at the slow corner before
-  placement. This is the second attempt at the figure (the first stopped at the memory limit).
+- The pile-up lane misses 440 MHz at the slow corner before placement. `make synth UNIT=puppi_lane` gives a worst
+  setup slack of -1,584.5 ps on 864 endpoints (320,790 cells, 43,380 flops). The worst paths start at the
+  configuration banks, pass the bank select of the cone and minimum delta-R squared settings, and fan out from one
+  gate to all 72 term units, whose first stage forms the reciprocal table index. Gate sizing alone (OpenROAD
+  `repair_design`, which `make synth` does not run) leaves -402.7 ps. The fix belongs in the RTL: select these
+  settings one stage earlier into flops, one copy per neutral group, so that each copy drives 24 term units. This is
+  the first attempt at the figure.
+- There is no full-design synthesis figure. With the module hierarchy kept, `make synth` of the default build runs
+  through Yosys (about 30 minutes) and ABC (about 70 minutes) to the end, but its one complete run stopped when the
+  disk filled while the netlist was written. The unit figures in the results table come from `make synth UNIT=...`
+  on the same configuration and constraints.
+- The gate-level checks (`make gl`: full_occupancy on the synthesized netlist, and reset from X in Icarus) have not
+  run on the full-design netlist, because no complete netlist has been kept yet.
 - `make pnr` lays out the units under about 30,000 cells, one at a time from `syn/config.mk` and
   `syn/constraint.sdc`, by default the CRC (451 cells), the deskew FIFO (6,299 cells) and the region sorter (13,873
   cells). All three met every criterion at WC and BC (region sorter worst setup slack 22.6 ps at WC, on a path from
-  its insert ports to lost_home with no flop in between; no DRC, no unrouted net). The larger units and the full design are not laid out, because about 30,000 cells route in an hour on this
-  machine, and the ranking, merge and pile-up lane do not finish synthesis (see above).
-- The gate-level checks (`make gl`: full_occupancy on the synthesized netlist, and reset from X in Icarus) need the
-  full-design netlist of `make synth`, so they have not run on it.
-- The release is therefore not 1.0: synthesis and timing of the full design, its layout at reduced size and the
-  gate-level checks are open.
+  its insert ports to lost_home with no flop in between; no DRC, no unrouted net). The other units are not laid out,
+  because about 30,000 cells route in an hour on this machine and `make synth UNIT=...` puts them well above that
+  (APB register file 38,033 cells, commit engine 76,589, merge 112,161, linker lane 214,883, ranking 258,264,
+  pile-up lane 320,790).
+- The release is therefore not 1.0: the full-design synthesis, the pile-up lane timing and the gate-level checks are
+  open.
 - `make lint test elab` takes 10.7 minutes on a clean clone on an otherwise idle 8-core machine, against an aim of 10 (the
   whole `.ci/run` takes 20.9 minutes, against 30). The test stage is bound by its 16 Verilator builds (8 top-level
   builds and 8 unit benches, 2 to 4.5 minutes each) on 7 job slots. This was the second measurement; the first, on
