@@ -320,8 +320,13 @@ module dpf_puppi_lane
   end
 
   // Configuration of the event at each stage
-  assign cone_pu = cfg_bank[token_bank[2]].cone_pu;
-  assign dr2_min = cfg_bank[token_bank[2]].dr2_min;
+  // The cone settings reach every term unit, so we select them a stage early into flops and each term unit
+  // registers its own copy. Taken straight from the bank select, the wide fan-out missed the clock.
+  always_ff @(posedge clk) begin
+    cone_pu <= cfg_bank[token_bank[0]].cone_pu;
+    dr2_min <= cfg_bank[token_bank[0]].dr2_min;
+  end
+
   assign alpha_floor = cfg_bank[token_bank[SUM_STAGE+3]].alpha_floor;
   assign median = region_median(cfg_bank[token_bank[SUM_STAGE+4]].region, token_region[SUM_STAGE+4]);
   assign inv_rms = region_inv_rms(cfg_bank[token_bank[SUM_STAGE+5]].region, token_region[SUM_STAGE+5]);

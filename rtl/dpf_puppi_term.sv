@@ -12,7 +12,7 @@ module dpf_puppi_term
     input logic signed [ETA_W-1:0] charged_eta,
     input logic [PHI_W-1:0] charged_phi,
 
-    // Stage 2
+    // Stage 1
     input logic [CONE_W-1:0] cone_pu,
     input logic [CONE_W-1:0] dr2_min,
 
@@ -36,6 +36,8 @@ module dpf_puppi_term
   logic [DR2_W-2:0] eta_square;
   logic [DR2_W-2:0] phi_square;
   logic [DR2_W-1:0] dr2_q;
+  logic [CONE_W-1:0] cone_pu_q;
+  logic [CONE_W-1:0] dr2_min_q;
 
   logic [DR2_W-1:0] distance;
   logic [3:0] distance_lead;
@@ -72,12 +74,14 @@ module dpf_puppi_term
 
   always_ff @(posedge clk) begin
     dr2_q <= eta_square + phi_square;
+    cone_pu_q <= cone_pu;
+    dr2_min_q <= dr2_min;
   end
 
   // Cone test and normalized distance
   always_comb begin
     distance = dr2_q;
-    if (distance < DR2_W'(dr2_min)) distance = DR2_W'(dr2_min);
+    if (distance < DR2_W'(dr2_min_q)) distance = DR2_W'(dr2_min_q);
     if (distance == '0) distance = DR2_W'(1);
     distance_lead = '0;
     for (int i = 0; i < DR2_W; i++) begin
@@ -87,7 +91,7 @@ module dpf_puppi_term
   end
 
   always_ff @(posedge clk) begin
-    in_cone_q <= dr2_q <= DR2_W'(cone_pu);
+    in_cone_q <= dr2_q <= DR2_W'(cone_pu_q);
     distance_exp_q <= $signed({1'b0, distance_lead}) - 5'sd9;
     recip_index_q <= 6'(distance_norm >> (DR2_W - 7));
   end
