@@ -106,7 +106,7 @@ says otherwise.
 | formal proofs | every job proved | 5 of 5 jobs pass: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
 | CI run time | 10 min for lint, test and elab, 30 min in all | lint, test and elab 10.7 min (643 s, of which `make test` 606 s), all checks 20.9 min (1,252 s), on a clean clone with an empty HOME on the 8-core machine with two low-priority Yosys runs beside it (other jobs joined during coverage and mutants); the 10-minute aim is missed by 43 s | `.ci/run` |
-| synthesis at 440 MHz | no negative slack at the slow corner | units synthesized and timed alone before placement, every port given 30% of the period: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 all meet (worst slack 50.4 ps, in the pile-up weight multiply); no full-design figure yet (see known issues) | `make synth UNIT=...` |
+| synthesis at 440 MHz | no negative slack at the slow corner | units synthesized and timed alone before placement, every port given 30% of the period: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 all meet (worst slack 50.4 ps, in the pile-up weight multiply); full design 1,505,192 cells, worst slack -1,019.3 ps on 829 endpoints, not met (see known issues) | `make synth UNIT=...`, `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | CRC (451 cells), deskew FIFO (6,299) and region sorter (13,873) pass at WC and BC, worst setup slack 22.6 ps at WC and worst hold 21.2 ps at WC, no DRC, no unrouted net; larger units not laid out (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
@@ -117,14 +117,19 @@ their reasons in `dv/coverage/exclusions.txt`.
 Failing tests and proofs that stay in the suite are listed in `dv/known_issues.txt`, and the runners report them
 without failing. The rest of the list is here.
 
-- There is no full-design synthesis figure. With the module hierarchy kept, `make synth` of the default build runs
-  through Yosys (about 30 minutes) and ABC (about 70 minutes) to the end, but its one complete run stopped when the
-  disk filled while the netlist was written. The unit figures in the results table come from the flow's synthesis
-  of each unit with the configuration, constraints and timing commands that `make synth UNIT=...` runs. The pile-up
-  lane first missed by 1,584.5 ps on 864 endpoints, because the bank-selected cone settings fanned out from one gate
-  to all 72 term units; they are now registered on the way, and the figure in the table is from after that change.
+- The full default build misses 440 MHz at the slow corner before placement. `make synth` (module hierarchy kept,
+  102 minutes, on the RTL just before the pile-up lane change below) gives 1,505,192 cells, 180,210 flops and
+  195,442 um^2, with a worst setup slack of -1,019.3 ps (TNS -735 ns) on 829 endpoints. Of these, 792 are in the
+  pile-up term units and 37 are the sorter's list sums (`final_region_q`, `final_sum_q`), 64-term sums written as
+  chains of conditional adds that should become adder trees. The pile-up lane has since been changed and meets in
+  its own unit run; the sorter sums are not fixed, and the full design has not been run again.
+- The unit figures in the results table come from the flow's synthesis of each unit with the configuration,
+  constraints and timing commands that `make synth UNIT=...` runs. The pile-up lane first missed by 1,584.5 ps on
+  864 endpoints, because the bank-selected cone settings fanned out from one gate to all 72 term units; they are
+  now registered on the way, and the figure in the table is from after that change.
 - The gate-level checks (`make gl`: full_occupancy on the synthesized netlist, and reset from X in Icarus) have not
-  run on the full-design netlist, because no complete netlist has been kept yet.
+  run on the full-design netlist. It takes about 100 minutes to synthesize and is not kept, and the checks were not
+  run on the one complete netlist.
 - `make pnr` lays out the units under about 30,000 cells, one at a time from `syn/config.mk` and
   `syn/constraint.sdc`, by default the CRC (451 cells), the deskew FIFO (6,299 cells) and the region sorter (13,873
   cells). All three met every criterion at WC and BC (region sorter worst setup slack 22.6 ps at WC, on a path from
@@ -132,7 +137,7 @@ without failing. The rest of the list is here.
   because about 30,000 cells route in an hour on this machine and `make synth UNIT=...` puts them well above that
   (APB register file 38,033 cells, commit engine 76,589, merge 112,161, linker lane 214,883, ranking 258,264,
   pile-up lane 322,827).
-- The release is therefore not 1.0: the full-design synthesis and timing and the gate-level checks are open.
+- The release is therefore not 1.0: the full-design timing and the gate-level checks are open.
 - `make lint test elab` takes 10.7 minutes on a clean clone on an otherwise idle 8-core machine, against an aim of
   10 (the whole `.ci/run` takes 20.9 minutes, against 30). The test stage is bound by its 16 Verilator builds (8 top-level
   builds and 8 unit benches, 2 to 4.5 minutes each) on 7 job slots. This was the second measurement; the first, on
