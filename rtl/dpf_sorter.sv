@@ -238,9 +238,22 @@ module dpf_sorter
   logic [N_REGIONS-1:0][TRAILER_REGION_W-1:0] final_region_q;
   logic [COUNT_W-1:0] final_sum_q;
 
+  // Sum of N_OUT terms as a balanced tree: log2(N_OUT) adder levels instead of a chain of N_OUT.
+  // The sums are modulo 2^COUNT_W like a chain; a region's count is then cut to its trailer field.
+  function automatic logic [COUNT_W-1:0] tree_sum(input logic [N_OUT-1:0][COUNT_W-1:0] terms);
+    logic [N_OUT-1:0][COUNT_W-1:0] acc;
+    acc = terms;
+    for (int unsigned step = 1; step < N_OUT; step = step * 2) begin
+      for (int unsigned i = 0; i + step < N_OUT; i = i + 2 * step) begin
+        acc[i] = acc[i] + acc[i+step];
+      end
+    end
+    return acc[0];
+  endfunction
+
   always_ff @(posedge clk) begin
     if (finish_q[READ_AT-1]) begin
-      logic [COUNT_W-1:0] total;
+      logic [N_OUT-1:0][COUNT_W-1:0] all_terms;
       for (int unsigned p = 0; p < N_OUT; p++) begin
         logic [63:0] word;
         word = '0;
@@ -257,23 +270,18 @@ module dpf_sorter
       end
 
       for (int unsigned r = 0; r < N_REGIONS; r++) begin
-        logic [TRAILER_REGION_W-1:0] count;
-        count = '0;
+        logic [N_OUT-1:0][COUNT_W-1:0] terms;
         for (int unsigned p = 0; p < N_OUT; p++) begin
-          if (list_cand[p].valid && list_region[p] == REGION_W'(r)) begin
-            count = count + TRAILER_REGION_W'(list_cand[p].nobj);
-          end
+          terms[p] = (list_cand[p].valid && list_region[p] == REGION_W'(r)) ?
+              COUNT_W'(list_cand[p].nobj) : '0;
         end
-        final_region_q[r] <= count;
+        final_region_q[r] <= TRAILER_REGION_W'(tree_sum(terms));
       end
 
-      total = '0;
       for (int unsigned p = 0; p < N_OUT; p++) begin
-        if (list_cand[p].valid) begin
-          total = total + COUNT_W'(list_cand[p].nobj);
-        end
+        all_terms[p] = list_cand[p].valid ? COUNT_W'(list_cand[p].nobj) : '0;
       end
-      final_sum_q <= total;
+      final_sum_q <= tree_sum(all_terms);
     end
   end
 
