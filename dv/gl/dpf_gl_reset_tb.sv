@@ -105,7 +105,7 @@ module dpf_gl_reset_tb;
     end
 
     if (errors != 0) $fatal(1, "%0d unknown control outputs after reset", errors);
-    $display("control outputs known for %0d cycles after a %0d-cycle reset", CHECK_CYCLES, RESET_CYCLES);
+    $display("control outputs known for %0d cycles after a reset of %0d cycles", CHECK_CYCLES, RESET_CYCLES);
     $finish;
   end
 

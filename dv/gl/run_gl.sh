@@ -33,16 +33,23 @@ mkdir -p "$work"
 status=0
 
 # Top-level test in Verilator
-# Verilator has no UDP support, so the cells are rewritten from their Liberty functions first. The netlist keeps
-# its module hierarchy, so each unit is compiled once however often it is instantiated.
+# Verilator has no UDP support, so the cells are modelled from their Liberty functions instead. Yosys reads
+# only the libraries, because it needs about 10 GB to read a full netlist. The netlist's top is renamed for the
+# testbench's shell, and its long port concatenations are split over lines, because Verilator takes at most
+# 40,000 tokens on a line.
 start=$(date +%s)
-yosys -q -l "$work/cells.log" -p "read_liberty -ignore_miss_func ${libs[*]}; read_verilog $netlist;
-  hierarchy -check -top dpf_top; rename dpf_top dpf_top_netlist; write_verilog -noattr $work/dpf_top_netlist.v"
+yosys -q -l "$work/cells.log" -p "read_liberty -ignore_miss_func ${libs[*]}; write_verilog -noattr $work/cells.v"
+grep -q "^module dpf_top(" "$netlist" || { echo "ERROR: no module dpf_top in $netlist" >&2; exit 1; }
+awk 'sub(/^module dpf_top\(/, "module dpf_top_netlist(") { renamed = 1 }
+  length($0) > 10000 { gsub(/ , /, " ,\n    ") }
+  { print }
+  END { exit !renamed }' "$netlist" >"$work/dpf_top_netlist.v"
 cat >"$work/gl.f" <<LIST
 -Wno-fatal
 +define+DPF_NETLIST_REGIONS=$regions
 +define+DPF_NETLIST_TRK=$tracks
 +define+DPF_NETLIST_ORBIT_BX=$orbit_bx
+$work/cells.v
 $work/dpf_top_netlist.v
 $root/dv/gl/dpf_top.sv
 LIST
