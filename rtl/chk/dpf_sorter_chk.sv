@@ -32,6 +32,19 @@ module dpf_sorter_chk
   localparam int unsigned MERGE_LAT = 3;
   localparam int unsigned LIST_COUNT_W = $clog2(N_OUT + N_REGION_CANDS + 1);
 
+  // Cycles out of reset
+  // A look-back property holds only where no reset fell inside its window, because a reset aborts the merge
+  // in flight. Bit k is set when the last k + 1 cycles were out of reset.
+  logic [MERGE_LAT-1:0] settled_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      settled_q <= '0;
+    end else begin
+      settled_q <= {settled_q[MERGE_LAT-2:0], 1'b1};
+    end
+  end
+
   // List occupancy
   logic [LIST_COUNT_W-1:0] list_count;
   logic [LIST_COUNT_W-1:0] merge_count;
@@ -60,7 +73,7 @@ module dpf_sorter_chk
   end
 
   a_list_count :
-  assert property (@(posedge clk) disable iff (rst) $past(
+  assert property (@(posedge clk) disable iff (rst) settled_q[MERGE_LAT-1] && $past(
       merge_start, MERGE_LAT
   ) |-> list_count == $past(
       expected_count, MERGE_LAT
@@ -122,7 +135,7 @@ module dpf_sorter_chk
 
   for (genvar p = 0; p < N_OUT; p++) begin : g_list_kept
     a_list_kept :
-    assert property (@(posedge clk) disable iff (rst) $past(
+    assert property (@(posedge clk) disable iff (rst) settled_q[MERGE_LAT-1] && $past(
         merge_start, MERGE_LAT
     ) && list_kept_q[p] |-> list_cand[list_rank_q[p][PLACE_W-1:0]].valid &&
         list_key[list_rank_q[p][PLACE_W-1:0]] == list_key_q[p]);
@@ -130,7 +143,7 @@ module dpf_sorter_chk
 
   for (genvar j = 0; j < N_REGION_CANDS; j++) begin : g_merge_kept
     a_merge_kept :
-    assert property (@(posedge clk) disable iff (rst) $past(
+    assert property (@(posedge clk) disable iff (rst) settled_q[MERGE_LAT-1] && $past(
         merge_start, MERGE_LAT
     ) && merge_kept_q[j] |-> list_cand[merge_rank_q[j][PLACE_W-1:0]].valid &&
         list_key[merge_rank_q[j][PLACE_W-1:0]] == merge_key_q[j]);
@@ -150,7 +163,11 @@ module dpf_sorter_chk
   assert property (@(posedge clk) disable iff (rst) $onehot0(launch));
 
   a_merge_spacing :
-  assert property (@(posedge clk) disable iff (rst) merge_start |-> !$past(merge_start, 1) && !$past(merge_start, 2));
+  assert property (@(posedge clk) disable iff (rst) merge_start && settled_q[1] |-> !$past(
+      merge_start, 1
+  ) && !$past(
+      merge_start, 2
+  ));
 
   // The next event must not touch the list or the sums before they have been read
   a_list_read_first :

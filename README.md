@@ -145,9 +145,6 @@ without failing. The rest of the list is here.
 - A boundary particle is output exactly once only under the conditions of the interface specification ("Boundary
   particles"). Outside them, for example when one of its objects is truncated in one region or another object lies
   in the linking cone, its energy can appear twice or not at all. The object balance stays exact in every case.
-- `a_list_kept` and `a_list_count` in `dpf_sorter_chk` look back three cycles to the start of a merge, so a core
-  reset shorter than that, right after a merge starts, would make them fire although the design is right. No test
-  applies such a reset.
 - `make elab` does not flag an undriven variable, because slang gives it its initial value. Verilator `-Wall` in
   `make lint` reports it.
 - The model does not predict IRQ_STATUS, so the top-level tests check its error response only. The commit unit
