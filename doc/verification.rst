@@ -24,6 +24,13 @@ master from a stimulus file, and the output monitor collects frames. For every f
 At the end every expected frame must have arrived exactly once. All runs use random initial state
 (``--x-initial unique`` with ``+verilator+rand+reset+2``) and the bound checkers in ``rtl/chk``.
 
+The model also follows IRQ_STATUS. A bit is set when an event with a link or timing flag sends its last word, or
+when a commit applies or is rejected, and it is cleared by a write of 1 with strobe 0 or by a core reset. The
+specification does not give the cycle of the set, so a read within three cycles of it, or of any orbit boundary at which a commit may end, is not checked, and a bit
+stays open after a clear that met such a window until it is set again for certain. Every other read is compared
+exactly. The scoreboard checks ``irq`` in every cycle against IRQ_STATUS and IRQ_MASK as the model has them, except
+within three cycles of a change of the expected level.
+
 .. list-table:: Scenarios of ``dv/model/gen.py``
    :header-rows: 1
 
@@ -64,10 +71,11 @@ At the end every expected frame must have arrived exactly once. All runs use ran
      - default, 32 tracks
    * - ``commit_races``
      - commits 1 to 400 cycles after a flip, in and before the boundary cycle, refused accesses while pending, a bad
-       CRC with six events in flight, interrupt registers
+       CRC with six events in flight, each interrupt bit set, read, masked and unmasked on ``irq`` and cleared
      - default
    * - ``resets``
-     - each reset alone in mid-traffic and in each commit phase, accesses in the first cycle after release
+     - each reset alone in mid-traffic and in each commit phase, accesses in the first cycle after release,
+       IRQ_STATUS and IRQ_MASK after each reset
      - default, 9 regions
    * - ``saturation``
      - every object of full events in region 0, exact lost count with a saturated region field

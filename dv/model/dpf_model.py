@@ -86,6 +86,12 @@ COMMIT_MARGIN = 2
 # Read margin around any event that changes a register, in cycles
 READ_MARGIN = 3
 
+# IRQ_STATUS bits
+IRQ_APPLIED = 0x1
+IRQ_REJECTED = 0x2
+IRQ_LINK = 0x4
+IRQ_TIMING = 0x8
+
 
 class ModelAmbiguity(Exception):
     """The stimulus asks for a result that the specification does not fix."""
@@ -919,6 +925,12 @@ class Model:
         self.shadow = default_words(self.build.n_regions)
         self.expected_crc = 0
         self.irq_mask = 0
+        self.mask_changes = []
+        self.irq_clears = {}
+        self.irq_open = []
+        self.core_cycles = []
+        self.irq_starts = []
+        self.irq_states = []
         self.rejected_bit = 0
         self.last_crc = None
         self._core_reset()
@@ -1010,6 +1022,8 @@ class Model:
             if core:
                 if self.locked:
                     self.lock_changes.append(cycle)
+                self._open_commit_end(cycle)
+                self.core_cycles.append(cycle)
                 self._core_reset()
                 self.counter_bases.append(cycle)
                 self.rejected_bit = 0
@@ -1042,7 +1056,9 @@ class Model:
         for event in self.events:
             if event.fate == "F" and build.last_cycle(event.start) > end - 2:
                 event.fate = "O" if build.last_cycle(event.start) <= end else "lost"
+        self._open_commit_end(end)
         self._finish_events()
+        self._irq_timeline()
         self._finish_reads()
 
     def _lose_in_flight(self, cycle):
@@ -1192,6 +1208,8 @@ class Model:
         self.shadow = default_words(self.build.n_regions)
         self.expected_crc = 0
         self.irq_mask = 0
+        if not self.mask_changes or self.mask_changes[-1][1] != 0:
+            self.mask_changes.append((cycle + 1, 0))
         if self.commit is not None:
             if self._pending(cycle) is None:
                 raise ModelAmbiguity("rst_apb in cycle %d may or may not meet a pending commit" % cycle)
@@ -1226,7 +1244,7 @@ class Model:
             if not any(c - READ_MARGIN <= cycle <= e + READ_MARGIN for c, e, _ in self.commit_ends):
                 data = self.last_crc if self.commit is None else None
         elif addr == REG_IRQ_STATUS:
-            data = None
+            op.query = (addr, cycle)
         elif addr == REG_IRQ_MASK:
             data = self.irq_mask
         elif addr in EVENT_COUNTERS or addr in (REG_CNT_TIMING, REG_CNT_APPLIED, REG_CNT_REJECTED):
@@ -1273,6 +1291,8 @@ class Model:
         if addr in (REG_EXPECTED_CRC, REG_IRQ_MASK, REG_IRQ_STATUS) or \
                 (SHADOW_BASE <= addr < SHADOW_BASE + 4 * CFG_WORDS and addr % 4 == 0):
             if addr == REG_IRQ_STATUS:
+                if op.strb & 1 and op.data & 0xF:
+                    self.irq_clears[cycle + 1] = op.data & 0xF
                 return 0
             if addr != REG_IRQ_MASK:
                 pending = self._pending(cycle)
@@ -1288,6 +1308,7 @@ class Model:
                 self.expected_crc = (self.expected_crc & ~mask) | (op.data & mask)
             elif addr == REG_IRQ_MASK:
                 self.irq_mask = ((self.irq_mask & ~mask) | (op.data & mask)) & 0xF
+                self.mask_changes.append((cycle + 1, self.irq_mask))
             else:
                 index = (addr - SHADOW_BASE) // 4
                 value = (self.shadow[index] & ~mask) | (op.data & mask)
@@ -1348,12 +1369,128 @@ class Model:
                     counts["link%d" % link] = int(any(tag["flags"][link]))
                 event.results[epoch] = (words_out, counts)
 
+    def _open_commit_end(self, cycle):
+        # a commit that may have ended before a core reset or the end of the run
+        commit = self.commit
+        if commit is not None and commit.maybe_since is not None:
+            bit = IRQ_APPLIED if commit.good else IRQ_REJECTED
+            self.irq_open.append((commit.maybe_since - READ_MARGIN, cycle, bit))
+
+    def _irq_timeline(self):
+        """IRQ_STATUS as (value, unknown bits) from each cycle in irq_starts on."""
+        margin = READ_MARGIN
+        end = self.stim.end
+        windows = {}
+
+        # a bit is set once somewhere in [low, high], surely or maybe
+        def window(low, high, bits, certain):
+            low = max(low, 0)
+            windows.setdefault(low, []).append([low, high, bits, certain, 0])
+
+        for event in self.events:
+            if event.fate == "lost":
+                continue
+            bits = (IRQ_LINK if any(any(flags) for flags in event.flags()) else 0) | \
+                (IRQ_TIMING if event.timing_err else 0)
+            if bits:
+                last = self.build.last_cycle(event.start)
+                window(last - margin, last + margin, bits, event.fate == "F")
+        for first, last, commit in self.commit_ends:
+            window(first - margin, last + margin, IRQ_APPLIED if commit.good else IRQ_REJECTED, True)
+        for first, last, bits in self.irq_open:
+            window(first, last, bits, False)
+
+        # the core reset clears the register at the edge that ends each cycle it is high
+        resets = set(cycle + 1 for cycle in self.core_cycles)
+        points = set(windows) | set(self.irq_clears) | resets
+        for group in windows.values():
+            points.update(w[1] + 1 for w in group)
+        points = sorted(c for c in points if 0 <= c <= end)
+        if not points or points[0] != 0:
+            points.insert(0, 0)
+
+        value, unknown = 0, 0xF
+        active = []
+        for cycle in points:
+            if cycle in resets:
+                value, unknown, active = 0, 0, []
+                self.irq_starts.append(cycle)
+                self.irq_states.append((value, unknown))
+                continue
+
+            # windows over, a sure set that no clear met is now known
+            still = []
+            for w in active:
+                low, high, bits, certain, spoiled = w
+                if high < cycle:
+                    done = bits & ~spoiled if certain else 0
+                    value |= done
+                    unknown &= ~done
+                else:
+                    still.append(w)
+            active = still
+
+            # a clear wins over a set at an earlier edge, not over one at the same edge
+            clear = self.irq_clears.get(cycle, 0)
+            if clear:
+                value &= ~clear
+                unknown &= ~clear
+                for w in active:
+                    if w[0] < cycle:
+                        w[4] |= w[2] & clear
+
+            active.extend(windows.get(cycle, []))
+            for w in active:
+                open_bits = w[2] & ~(value & ~unknown)
+                unknown |= open_bits
+                value &= ~open_bits
+            self.irq_starts.append(cycle)
+            self.irq_states.append((value, unknown))
+
+    def _irq_at(self, cycle):
+        position = bisect.bisect_right(self.irq_starts, cycle) - 1
+        return self.irq_states[position]
+
+    def _irq_status(self, cycle):
+        value, unknown = self._irq_at(cycle)
+        return None if unknown else value
+
+    def irq_pin(self):
+        """Cycle ranges [first, last] with the level that irq must hold, away from any change."""
+        margin = READ_MARGIN
+        end = self.stim.end
+        mask_cycles = [c for c, _ in self.mask_changes]
+        changes = sorted(set(self.irq_starts) | set(mask_cycles))
+        levels = []
+        for cycle in changes:
+            if cycle > end:
+                break
+            value, unknown = self._irq_at(cycle)
+            position = bisect.bisect_right(mask_cycles, cycle) - 1
+            if position < 0:
+                level = 0 if value | unknown == 0 else None
+            elif value & self.mask_changes[position][1]:
+                level = 1
+            elif (value | unknown) & self.mask_changes[position][1]:
+                level = None
+            else:
+                level = 0
+            if levels and levels[-1][1] == level:
+                continue
+            levels.append((cycle, level))
+        ranges = []
+        for index, (first, level) in enumerate(levels):
+            last = levels[index + 1][0] - 1 if index + 1 < len(levels) else end
+            if level is not None and first + margin <= last - margin:
+                ranges.append((first + margin, last - margin, level))
+        return ranges
+
     def _finish_reads(self):
         for op in self.stim.apb:
             if op.query is None:
                 continue
             addr, cycle = op.query
-            op.data = self._counter(addr, cycle)
+            op.data = self._irq_status(cycle) if addr == REG_IRQ_STATUS else self._counter(addr, cycle)
 
     def _counter(self, addr, cycle):
         base_position = bisect.bisect_right(self.counter_bases, cycle) - 1
@@ -1404,5 +1541,7 @@ class Model:
                     lines.append("F %d %d %d %d %d %s" % (
                         event.start, last, event.last_input, event.input_count(), epoch,
                         " ".join("%016x" % w for w in words)))
+        for first, last, level in self.irq_pin():
+            lines.append("I %d %d %d" % (first, last, level))
         lines.append("E %d" % f_events)
         return lines

@@ -581,7 +581,10 @@ def timing_errors(sc):
         injections.append((S + offset, 1, 1))  # a burst
     for cycle, bx, orbit_level in injections:
         sc.stim.marker_override(cycle, bx, orbit_level)
-    sc.read_counters(sc.slot_start(32) + 20)
+    cycle = sc.read_counters(sc.slot_start(32) + 20)
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x8, strb=0x1).cycle + 2
+    sc.read(cycle, m.REG_IRQ_STATUS)
     sc.finish()
 
 
@@ -710,14 +713,33 @@ def commit_races(sc):
     cycle = sc.write(cycle, m.REG_CTRL, 2).cycle + 2
     cycle = sc.read_counters(cycle + 100)
 
-    # interrupt status clears, with and without strobe 0
+    # interrupt status clears, with and without strobe 0, and each commit bit alone on the pin
     cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + 2
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
     cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0xF, strb=0xE).cycle + 2
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
+    for mask in (0xC, 0x1, 0x2):
+        cycle = sc.write(cycle, m.REG_IRQ_MASK, mask).cycle + 20
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x2, strb=0x1).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 20
+    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x1).cycle + 20
     cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x3, strb=0x1).cycle + 2
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
     cycle = sc.read(cycle, 0x080).cycle + 2
+
+    # a stray word and an extra bx marker set the link and timing bits while they are masked
+    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x3).cycle + 2
+    k = sc.slot_of(cycle) + 2
+    sc.put(sc.slot_start(k) + 65, 4, 0, sc.random_obj())
+    sc.stim.marker_override(sc.slot_start(k + 1) + 5, 1, 0)
+    cycle = sc.read(sc.build.last_cycle(sc.slot_start(k + 1)) + 20, m.REG_IRQ_STATUS).cycle + 20
+    for mask in (0x4, 0x8):
+        cycle = sc.write(cycle, m.REG_IRQ_MASK, mask).cycle + 20
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x8, strb=0x1).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 20
+    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0xC).cycle + 20
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x4, strb=0x1).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 20
 
     # region 0 reaching down to eta -512
     n = sc.build.n_regions
@@ -749,6 +771,7 @@ def resets(sc):
         reset_cycles.append((cycle, release))
         if apb:
             sc.shadow = m.default_words(sc.build.n_regions)
+            sc.write(release + 28, m.REG_IRQ_MASK, 0x1)
         # first cycle after the reset carries an APB access
         if first_read:
             sc.read(release - 1, m.REG_ID, exact=True)
@@ -757,7 +780,10 @@ def resets(sc):
             sc.shadow_write(release - 1, 9, r.randint(0, 30), exact=True)
             sc.read(release + 1, m.REG_BUILD1, exact=True)
         sc.read(release + 20, m.REG_STATUS)
+        sc.read(release + 24, m.REG_IRQ_STATUS)
         return release
+
+    sc.write(sc.slot_start(1), m.REG_IRQ_MASK, 0x1)
 
     # core reset alone and APB reset alone, mid-traffic
     cycle = sc.slot_start(8) + 23
@@ -785,6 +811,7 @@ def resets(sc):
     done = sc.commit_done(c)
     sc.read(done, m.REG_STATUS)
     sc.read(done + 4, m.LIVE_BASE + 12)
+    sc.read(done + 8, m.REG_IRQ_STATUS)
     last = sc.slot_of(done) + 12
 
     # a core reset in the cycle after an event's last output word
@@ -798,7 +825,8 @@ def resets(sc):
     for _, release in reset_cycles:
         if not sc.stim.words.get(release):
             sc.put(release, 4, 1, m.header_word(4, 0, 0, 0))
-    sc.read_counters(sc.slot_start(last - 2) + 30)
+    cycle = sc.read_counters(sc.slot_start(last - 2) + 30)
+    sc.read(cycle, m.REG_IRQ_STATUS)
     sc.finish()
 
 

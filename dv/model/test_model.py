@@ -286,6 +286,71 @@ class Boundary(unittest.TestCase):
         self.assertEqual(m.EVENT_COUNTERS[0x07C], "boundary")
 
 
+class Interrupts(unittest.TestCase):
+    def setUp(self):
+        # lock at 5, every link silent, so every event has link flags and the first leaves in cycle 395
+        self.stim = m.Stimulus(BUILD)
+        self.stim.reset(0, 1, 1)
+        self.stim.reset(2, 0, 0)
+        self.stim.timing(5)
+        self.stim.end = 700
+        self.last = BUILD.last_cycle(71)
+
+    def run_model(self):
+        model = m.Model(self.stim)
+        model.run()
+        return model
+
+    def test_link_bit_set_and_cleared(self):
+        stim, last = self.stim, self.last
+        stim.write(20, m.REG_IRQ_MASK, 0x4)
+        before = stim.read(last - 20, m.REG_IRQ_STATUS)
+        near = stim.read(last, m.REG_IRQ_STATUS)
+        after = stim.read(last + 10, m.REG_IRQ_STATUS)
+        stim.write(last + 20, m.REG_IRQ_STATUS, 0x4, strb=0x2)
+        kept = stim.read(last + 22, m.REG_IRQ_STATUS)
+        stim.write(last + 24, m.REG_IRQ_STATUS, 0x4, strb=0x1)
+        cleared = stim.read(last + 26, m.REG_IRQ_STATUS)
+        model = self.run_model()
+        self.assertEqual([op.data for op in (before, near, after, kept, cleared)], [0, None, 0x4, 0x4, 0])
+        ranges = model.irq_pin()
+        self.assertIn((4, last - 7, 0), ranges)
+        self.assertIn((last + 7, last + 22, 1), ranges)
+
+    def test_masked_bit_keeps_pin_low(self):
+        self.stim.write(20, m.REG_IRQ_MASK, 0xB)
+        self.assertEqual(self.run_model().irq_pin(), [(4, 697, 0)])
+
+    def test_clear_meeting_a_set(self):
+        stim, last = self.stim, self.last
+        stim.write(last - 1, m.REG_IRQ_STATUS, 0x4, strb=0x1)
+        open_read = stim.read(last + 20, m.REG_IRQ_STATUS)
+        next_set = stim.read(last + 76, m.REG_IRQ_STATUS)
+        self.run_model()
+        self.assertEqual((open_read.data, next_set.data), (None, 0x4))
+
+    def test_core_reset_clears(self):
+        stim, last = self.stim, self.last
+        stim.reset(last + 30, 1, 0)
+        stim.reset(last + 35, 0, 0)
+        set_read = stim.read(last + 20, m.REG_IRQ_STATUS)
+        in_reset = stim.read(last + 31, m.REG_IRQ_STATUS)
+        after = stim.read(last + 50, m.REG_IRQ_STATUS)
+        self.run_model()
+        self.assertEqual((set_read.data, in_reset.data, after.data), (0x4, 0, 0))
+
+    def test_apb_reset_keeps_status(self):
+        stim, last = self.stim, self.last
+        stim.write(20, m.REG_IRQ_MASK, 0x4)
+        stim.reset(last + 30, 0, 1)
+        stim.reset(last + 35, 0, 0)
+        after = stim.read(last + 50, m.REG_IRQ_STATUS)
+        mask = stim.read(last + 52, m.REG_IRQ_MASK)
+        model = self.run_model()
+        self.assertEqual((after.data, mask.data), (0x4, 0))
+        self.assertIn((last + 34, 697, 0), model.irq_pin())
+
+
 class Identity(unittest.TestCase):
     def setUp(self):
         self.links = event_objects((0, 100, 10, 165, 0), (2, 110, 12, 175, 0))

@@ -9,7 +9,8 @@ module dpf_scoreboard
     input int frame_count,
     input logic [65:0][63:0] frame_words,
     input int frame_first_cycle,
-    input int frame_last_cycle
+    input int frame_last_cycle,
+    input logic irq
 );
 
   typedef struct {
@@ -40,6 +41,19 @@ module dpf_scoreboard
   int spacing_min = 1 << 30;
   int spacing_max = -1;
   int handled;
+
+  // Expected irq levels, in cycle order
+  typedef struct {
+    int first;
+    int last;
+    logic level;
+  } irq_range_t;
+
+  irq_range_t irq_ranges[$];
+  int irq_index = 0;
+  int irq_checked = 0;
+  int irq_wrong = 0;
+  bit irq_failing = 1'b0;
 
   bit have_previous = 1'b0;
   int previous_epoch;
@@ -104,6 +118,19 @@ module dpf_scoreboard
       text = add_event(int'(number[0]), int'(number[1]), offset);
       if (text != "") return text;
       optional_slot[int'(number[0])] = 1'b1;
+      return "";
+    end
+
+    if (tokens[0] == "I") begin
+      irq_range_t span;
+      if (tokens.size() != 4) return "I line needs first cycle, last cycle and level";
+      for (int i = 0; i < 3; i++) if (!parse_dec(tokens[i+1], number[i])) return $sformatf("bad number '%s'", tokens[i+1]);
+      if (number[0] < 0 || number[1] < number[0] || !(number[2] inside {0, 1})) return "I line out of range";
+      if (irq_ranges.size() > 0 && number[0] <= longint'(irq_ranges[$].last)) return "I lines overlap or go back";
+      span.first = int'(number[0]);
+      span.last = int'(number[1]);
+      span.level = number[2] == 1;
+      irq_ranges.push_back(span);
       return "";
     end
 
@@ -269,6 +296,26 @@ module dpf_scoreboard
     $display("scoreboard: latency from deadline %0d to %0d cycles, from last input word at most %0d cycles",
              deadline_latency_min, deadline_latency_max, input_latency_max);
     $display("scoreboard: frame spacing %0d to %0d cycles", spacing_min, spacing_max);
+    $display("scoreboard: irq checked in %0d cycles, wrong in %0d", irq_checked, irq_wrong);
+  endfunction
+
+  // One report per run of wrong cycles
+  function automatic void check_irq();
+    while (irq_index < irq_ranges.size() && irq_ranges[irq_index].last < cycle) irq_index++;
+    if (irq_index >= irq_ranges.size() || irq_ranges[irq_index].first > cycle) begin
+      irq_failing = 1'b0;
+      return;
+    end
+    irq_checked++;
+    if (irq === irq_ranges[irq_index].level) begin
+      irq_failing = 1'b0;
+      return;
+    end
+    irq_wrong++;
+    if (!irq_failing)
+      report($sformatf("irq %b, expected %b in cycles %0d to %0d", irq, irq_ranges[irq_index].level,
+                       irq_ranges[irq_index].first, irq_ranges[irq_index].last));
+    irq_failing = 1'b1;
   endfunction
 
   // Frames arrive one edge after the monitor completes them
@@ -280,7 +327,10 @@ module dpf_scoreboard
     if (rst_core === 1'b1) last_reset_cycle = cycle;
   endfunction
 
-  always @(posedge clk) take();
+  always @(posedge clk) begin
+    take();
+    check_irq();
+  end
 
   initial begin
     handled = 0;

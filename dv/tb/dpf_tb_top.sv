@@ -142,7 +142,8 @@ module dpf_tb_top
       .frame_count(frame_count),
       .frame_words(frame_words),
       .frame_first_cycle(frame_first_cycle),
-      .frame_last_cycle(frame_last_cycle)
+      .frame_last_cycle(frame_last_cycle),
+      .irq(irq)
   );
 
   // Stimulus file
