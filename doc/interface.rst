@@ -753,7 +753,7 @@ bits 3:0 only when strobe 0 is set.
      - word i of the active live bank
 
 Counters are 32 bits, saturate, and count when an event's last output word leaves (CNT_TIMING counts cycles and the
-commit counters count commits). CLEAR_COUNTERS clears them all. An increment in the same cycle as CLEAR_COUNTERS is
+commit counters count commits). CLEAR_COUNTERS clears them all and leaves IRQ_STATUS alone. An increment in the same cycle as CLEAR_COUNTERS is
 kept, so the counter restarts from that increment.
 
 These accesses complete with ``pslverr`` high and change nothing:
@@ -808,7 +808,8 @@ Resets
        and markers are ignored while it is high. After it, the block relocks at the next orbit marker.
    * - ``rst_apb`` alone
      - Returns the shadow bank to its defaults, EXPECTED_CRC and IRQ_MASK to 0, and aborts a pending commit. The live
-       banks, the epoch, the counters and the datapath are untouched. No APB transfer completes while it is high.
+       banks, the epoch, the counters, IRQ_STATUS and the datapath are untouched. No APB transfer completes while it
+       is high.
 
 An aborted commit leaves its partly written inactive bank unused. It is overwritten by the next copy. An aborted
 commit changes neither LAST_CRC, COMMITS_REJECTED nor IRQ_STATUS. A core reset clears LAST_CRC and STATUS bit 6, and

@@ -26,10 +26,10 @@ At the end every expected frame must have arrived exactly once. All runs use ran
 
 The model also follows IRQ_STATUS. A bit is set when an event with a link or timing flag sends its last word, or
 when a commit applies or is rejected, and it is cleared by a write of 1 with strobe 0 or by a core reset. The
-specification does not give the cycle of the set, so a read within three cycles of it, or of any orbit boundary at which a commit may end, is not checked, and a bit
-stays open after a clear that met such a window until it is set again for certain. Every other read is compared
-exactly. The scoreboard checks ``irq`` in every cycle against IRQ_STATUS and IRQ_MASK as the model has them, except
-within three cycles of a change of the expected level.
+specification does not give the cycle of the set, so a read within three cycles of it, or of an orbit boundary at
+which a commit may end, is not checked. A bit stays open after a clear that met such a window until it is set again
+for certain. Every other read is compared exactly. The scoreboard checks ``irq`` in every cycle against IRQ_STATUS
+and IRQ_MASK as the model has them, except within three cycles of a change of the expected level.
 
 .. list-table:: Scenarios of ``dv/model/gen.py``
    :header-rows: 1

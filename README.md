@@ -147,5 +147,6 @@ without failing. The rest of the list is here.
   in the linking cone, its energy can appear twice or not at all. The object balance stays exact in every case.
 - `make elab` does not flag an undriven variable, because slang gives it its initial value. Verilator `-Wall` in
   `make lint` reports it.
-- The model does not predict IRQ_STATUS, so the top-level tests check its error response only. The commit unit
-  testbench checks the interrupt bits.
+- The specification does not give the cycle in which an IRQ_STATUS bit is set relative to the last output word or
+  the orbit boundary, so the top-level tests leave IRQ_STATUS reads and the `irq` level unchecked within three
+  cycles of a set.
