@@ -753,8 +753,8 @@ bits 3:0 only when strobe 0 is set.
      - word i of the active live bank
 
 Counters are 32 bits, saturate, and count when an event's last output word leaves (CNT_TIMING counts cycles and the
-commit counters count commits). CLEAR_COUNTERS clears them all and leaves IRQ_STATUS alone. An increment in the same cycle as CLEAR_COUNTERS is
-kept, so the counter restarts from that increment.
+commit counters count commits). CLEAR_COUNTERS clears them all and leaves IRQ_STATUS alone. An increment in the same
+cycle as CLEAR_COUNTERS is kept, so the counter restarts from that increment.
 
 These accesses complete with ``pslverr`` high and change nothing:
 
