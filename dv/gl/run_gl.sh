@@ -53,8 +53,14 @@ $work/cells.v
 $work/dpf_top_netlist.v
 $root/dv/gl/dpf_top.sv
 LIST
-if RTL_F=$work/gl.f CHK_F='' BUILD_DIR=$work ORBIT_BX=$orbit_bx BUILD_JOBS=${BUILD_JOBS:-3} \
-  dv/run_top.sh "$regions" "$tracks" full_occupancy >"$work/full_occupancy.log" 2>&1; then
+
+# Verilator needs about 22 kB a cell, so the 1.5 million cells of the default build need more memory than a
+# 24 GB machine has. The limit makes such a build fail instead of starving the machine.
+if (
+  ulimit -v $((${GL_MEMORY_GB:-20} * 1024 * 1024))
+  RTL_F=$work/gl.f CHK_F='' BUILD_DIR=$work ORBIT_BX=$orbit_bx BUILD_JOBS=${BUILD_JOBS:-3} \
+    dv/run_top.sh "$regions" "$tracks" full_occupancy
+) >"$work/full_occupancy.log" 2>&1; then
   result=pass
 else
   result=FAIL
