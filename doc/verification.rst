@@ -270,3 +270,19 @@ first slot after locking, before any header is examined, so the fault never reac
 ``a_header_seen_running`` in ``dpf_event_builder_chk``, which asserts that a receiver holds a seen header only while
 slots run, and fires in the first cycle after reset. M36 and M39 set the header-taken and header-ok flags of a link
 receiver at reset, and are killed in the same way by ``a_header_taken_seen`` and ``a_header_ok_running``.
+
+Gate-level checks
+-----------------
+
+``make gl`` runs two checks on the netlist that ``make synth`` writes for the default build. The first is the
+``full_occupancy`` scenario with the top-level testbench and the model's expected frames, on the netlist in place
+of the RTL. Verilator has no UDP support and needs far more memory for a cell instance than for the same logic
+written out, so the runner splits the netlist into its modules and has Yosys replace every cell by its Liberty
+function (typical corner), one module at a time. Even so, the 1.5 million cells take Verilator over 15 GB just to
+read in one run, so each unit under the top is verilated and compiled on its own into a protected library, and the
+top module of the netlist instantiates their wrappers. The bound checkers are left out, because the netlist has
+none of the modules they bind to.
+
+The second check starts the netlist from X in Icarus, with the platform's own cell models, holds both resets for
+8 cycles and then checks ``out_valid``, ``out_first``, ``out_last``, ``pready``, ``pslverr`` and ``irq`` for
+400 cycles with idle inputs. Any X or Z on one of them fails the check.

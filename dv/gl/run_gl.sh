@@ -33,30 +33,94 @@ mkdir -p "$work"
 status=0
 
 # Top-level test in Verilator
-# Verilator has no UDP support, so the cells are modelled from their Liberty functions instead. Yosys reads
-# only the libraries, because it needs about 10 GB to read a full netlist. The netlist's top is renamed for the
-# testbench's shell, and its long port concatenations are split over lines, because Verilator takes at most
-# 40,000 tokens on a line.
+# Verilator has no UDP support, and with the cells as modules it needs about 22 kB a cell and inlines them in a
+# time that grows faster than a module's cell count. So Yosys replaces every cell by its Liberty function, one
+# module at a time because a whole netlist takes it over 10 GB, and leaves the units as instances. The top is
+# renamed for the testbench's shell, and long port concatenations are split over lines, because Verilator takes at
+# most 40,000 tokens on a line.
 start=$(date +%s)
-yosys -q -l "$work/cells.log" -p "read_liberty -ignore_miss_func ${libs[*]}; write_verilog -noattr $work/cells.v"
-grep -q "^module dpf_top(" "$netlist" || { echo "ERROR: no module dpf_top in $netlist" >&2; exit 1; }
+python3 dv/gl/split_netlist.py "$netlist" "$work/modules" >"$work/modules.txt"
+rm -rf "$work/logic"
+mkdir -p "$work/logic"
+while read -r module children; do
+  stubs=""
+  for child in $children; do
+    stubs+=" $work/modules/$child.v"
+  done
+  yosys -q -l "$work/logic/$module.log" -p "read_liberty -ignore_miss_func ${libs[*]};
+    ${stubs:+read_verilog -lib$stubs;} read_verilog $work/modules/$module.v; hierarchy -top $module; flatten;
+    opt_clean -purge; write_verilog -noattr $work/logic/$module.v" >/dev/null 2>&1 &
+  while [ "$(jobs -rp | wc -l)" -ge "${BUILD_JOBS:-3}" ]; do
+    wait -n || true
+  done
+done <"$work/modules.txt"
+wait
+converted=pass
+while read -r module children; do
+  [ -s "$work/logic/$module.v" ] || {
+    echo "ERROR: module $module not converted, see $work/logic/$module.log" >&2
+    converted=FAIL
+  }
+done <"$work/modules.txt"
 awk 'sub(/^module dpf_top\(/, "module dpf_top_netlist(") { renamed = 1 }
   length($0) > 10000 { gsub(/ , /, " ,\n    ") }
   { print }
-  END { exit !renamed }' "$netlist" >"$work/dpf_top_netlist.v"
+  END { exit !renamed }' "$work/logic/dpf_top.v" >"$work/dpf_top_netlist.v" || converted=FAIL
+
+# Units as libraries
+# Verilated whole, the converted netlist takes over 15 GB just to parse. So every unit under the top is verilated
+# and compiled on its own into a library (Verilator's protected-library flow), largest first, and the top
+# instantiates their wrappers. The wrappers carry port names such as cands.valid unescaped, so every dotted name
+# in them is escaped.
+subtree() {
+  echo "$1"
+  for child in $(awk -v module="$1" '$1 == module { $1 = ""; print }' "$work/modules.txt"); do
+    subtree "$child"
+  done
+}
+build_unit() {
+  local unit=$1
+  local dir=$work/lib/$unit
+  rm -rf "$dir"
+  mapfile -t files < <(subtree "$unit" | sort -u | sed "s|.*|$work/logic/&.v|")
+  verilator --cc --lib-create "$unit" --top-module "$unit" -O2 --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style "${files[@]}" --Mdir "$dir" >"$dir.log" 2>&1 &&
+    make -C "$dir" -f "V$unit.mk" "lib$unit.a" -j "${BUILD_JOBS:-3}" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+      >>"$dir.log" 2>&1 &&
+    sed -i '/^ *\/\//!s/\b\([A-Za-z_][A-Za-z0-9_]*\(\.[A-Za-z0-9_]\+\)\+\)/\\\1 /g' "$dir/$unit.sv" &&
+    touch "$dir/built"
+}
+mapfile -t units < <(awk '$1 == "dpf_top" { $1 = ""; print }' "$work/modules.txt" | tr ' ' '\n' | grep . |
+  while read -r unit; do
+    echo "$(subtree "$unit" | sort -u | sed "s|.*|$work/modules/&.v|" | xargs cat | wc -c) $unit"
+  done | sort -k1,1nr | cut -d' ' -f2)
+mkdir -p "$work/lib"
+for unit in "${units[@]}"; do
+  build_unit "$unit" &
+  while [ "$(jobs -rp | wc -l)" -ge "${UNIT_JOBS:-2}" ]; do
+    wait -n || true
+  done
+done
+wait
+for unit in "${units[@]}"; do
+  [ -f "$work/lib/$unit/built" ] || {
+    echo "ERROR: unit $unit did not build, see $work/lib/$unit.log" >&2
+    converted=FAIL
+  }
+done
+
 cat >"$work/gl.f" <<LIST
 -Wno-fatal
 +define+DPF_NETLIST_REGIONS=$regions
 +define+DPF_NETLIST_TRK=$tracks
 +define+DPF_NETLIST_ORBIT_BX=$orbit_bx
-$work/cells.v
 $work/dpf_top_netlist.v
+$(for unit in "${units[@]}"; do echo "$work/lib/$unit/$unit.sv"; echo "$work/lib/$unit/lib$unit.a"; done)
 $root/dv/gl/dpf_top.sv
 LIST
 
-# Verilator needs about 22 kB a cell, so the 1.5 million cells of the default build need more memory than a
-# 24 GB machine has. The limit makes such a build fail instead of starving the machine.
-if (
+# A build that outgrows the machine must fail instead of starving it
+if [ $converted = pass ] && (
   ulimit -v $((${GL_MEMORY_GB:-20} * 1024 * 1024))
   RTL_F=$work/gl.f CHK_F='' BUILD_DIR=$work ORBIT_BX=$orbit_bx BUILD_JOBS=${BUILD_JOBS:-3} \
     dv/run_top.sh "$regions" "$tracks" full_occupancy
