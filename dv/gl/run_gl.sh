@@ -39,6 +39,11 @@ status=0
 # renamed for the testbench's shell, and long port concatenations are split over lines, because Verilator takes at
 # most 40,000 tokens on a line.
 start=$(date +%s)
+wait_for_slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$1" ]; do
+    wait -n || true
+  done
+}
 python3 dv/gl/split_netlist.py "$netlist" "$work/modules" >"$work/modules.txt"
 rm -rf "$work/logic"
 mkdir -p "$work/logic"
@@ -50,9 +55,7 @@ while read -r module children; do
   yosys -q -l "$work/logic/$module.log" -p "read_liberty -ignore_miss_func ${libs[*]};
     ${stubs:+read_verilog -lib$stubs;} read_verilog $work/modules/$module.v; hierarchy -top $module; flatten;
     opt_clean -purge; write_verilog -noattr $work/logic/$module.v" >/dev/null 2>&1 &
-  while [ "$(jobs -rp | wc -l)" -ge "${BUILD_JOBS:-3}" ]; do
-    wait -n || true
-  done
+  wait_for_slot "${BUILD_JOBS:-3}"
 done <"$work/modules.txt"
 wait
 converted=pass
@@ -97,9 +100,7 @@ mapfile -t units < <(awk '$1 == "dpf_top" { $1 = ""; print }' "$work/modules.txt
 mkdir -p "$work/lib"
 for unit in "${units[@]}"; do
   build_unit "$unit" &
-  while [ "$(jobs -rp | wc -l)" -ge "${UNIT_JOBS:-2}" ]; do
-    wait -n || true
-  done
+  wait_for_slot "${UNIT_JOBS:-2}"
 done
 wait
 for unit in "${units[@]}"; do
