@@ -551,3 +551,775 @@ def evaluate(cfg, n_qpt, n_phi, stubs_per_layer):
         counts["duplicates"].append(sum(1 for f in lane_fits if f.outcome == "duplicate"))
         counts["tracks"].append(len(tracks[-1]))
     return EventResult(result, fits, tracks, counts)
+
+
+# Timeline
+
+# Commit window: the copy of 512 words ends between COPY_WORDS - COPY_EARLY cycles after the COMMIT access and
+# COPY_WORDS + COPY_LATE cycles after the drain, which the specification leaves to the design.
+COPY_WORDS = 512
+COPY_EARLY = 4
+COPY_LATE = 16
+
+# Reads closer than this to a change whose exact cycle the specification leaves open are not checked
+READ_MARGIN = 3
+
+
+class Build:
+    """Build parameters of one test."""
+
+    def __init__(self, n_qpt=16, n_phi=32, n_stubs=64, orbit_bx=72):
+        if n_qpt % 2 or not 8 <= n_qpt <= 32:
+            raise ValueError("N_QPT must be even, 8 to 32")
+        if n_phi & (n_phi - 1) or not 16 <= n_phi <= 64:
+            raise ValueError("N_PHI must be a power of two, 16 to 64")
+        if not 16 <= n_stubs <= 64:
+            raise ValueError("N_STUBS out of range")
+        if orbit_bx % 6 or orbit_bx < 36:
+            raise ValueError("ORBIT_BX must be a multiple of 6, at least 36")
+        self.n_qpt = n_qpt
+        self.n_phi = n_phi
+        self.n_stubs = n_stubs
+        self.orbit_bx = orbit_bx
+        self.orbit_cycles = orbit_bx * BX_CYCLES
+
+
+class Apb:
+    """One APB transfer with its access phase in cycle. data (reads) and err are filled in by the model."""
+
+    def __init__(self, cycle, addr, write, data=None, strb=0xF):
+        self.cycle = cycle
+        self.addr = addr
+        self.write = write
+        self.data = data
+        self.strb = strb
+        self.err = None
+        self.query = None
+
+
+class Stimulus:
+    """Timeline of resets, markers, link words and APB transfers, in absolute cycles."""
+
+    def __init__(self, build):
+        self.build = build
+        self.resets = []
+        self.timing_start = None
+        self.overrides = {}
+        self.words = {}
+        self.apb = []
+        self.end = None
+        self.comments = []
+
+    def reset(self, cycle, core, apb):
+        self.resets.append((cycle, int(core), int(apb)))
+
+    def timing(self, cycle):
+        self.timing_start = cycle
+
+    def marker_override(self, cycle, bx, orbit):
+        self.overrides[cycle] = (int(bx), int(orbit))
+
+    def word(self, cycle, link, eoe, word):
+        slots = self.words.setdefault(cycle, {})
+        if link in slots:
+            raise ValueError("two words on link %d in cycle %d" % (link, cycle))
+        slots[link] = (int(eoe), word & (2**64 - 1))
+
+    def write(self, cycle, addr, data, strb=0xF):
+        op = Apb(cycle, addr, True, data & 0xFFFFFFFF, strb)
+        self.apb.append(op)
+        return op
+
+    def read(self, cycle, addr):
+        op = Apb(cycle, addr, False)
+        self.apb.append(op)
+        return op
+
+    def markers(self, cycle):
+        bx = orbit = 0
+        if self.timing_start is not None and cycle >= self.timing_start:
+            offset = cycle - self.timing_start
+            bx = int(offset % BX_CYCLES == 0)
+            orbit = int(offset % self.build.orbit_cycles == 0)
+        return self.overrides.get(cycle, (bx, orbit))
+
+    def lines(self):
+        b = self.build
+        out = ["# " + text for text in self.comments]
+        out += ["P N_QPT %d" % b.n_qpt, "P N_PHI %d" % b.n_phi, "P N_STUBS %d" % b.n_stubs,
+                "P ORBIT_BX %d" % b.orbit_bx, "P END %d" % self.end]
+        timed = []
+        for cycle, core, apb in self.resets:
+            timed.append((cycle, 0, "R %d %d %d" % (cycle, core, apb)))
+        if self.timing_start is not None:
+            timed.append((self.timing_start, 1, "T %d" % self.timing_start))
+        for cycle, (bx, orbit) in self.overrides.items():
+            timed.append((cycle, 2, "TX %d %d %d" % (cycle, bx, orbit)))
+        for cycle, slots in self.words.items():
+            for link, (eoe, word) in sorted(slots.items()):
+                timed.append((cycle, 3, "L %d %d %d %016x" % (cycle, link, eoe, word)))
+        for op in self.apb:
+            if op.write:
+                timed.append((op.cycle, 4, "W %d %03x %08x %d %d" % (op.cycle, op.addr, op.data, op.strb, op.err)))
+            else:
+                data = "x" if op.data is None else "%08x" % op.data
+                timed.append((op.cycle, 4, "RD %d %03x %s %d" % (op.cycle, op.addr, data, op.err)))
+        timed.sort(key=lambda item: (item[0], item[1]))
+        return out + [line for _, _, line in timed]
+
+
+class Event:
+    """One processed slot: its tag, bank and stubs as taken from the links."""
+
+    def __init__(self, slot, start, bx, learned, expected_id, bank, epoch, words):
+        self.slot = slot
+        self.start = start
+        self.bx = bx
+        self.learned = learned
+        self.expected_id = expected_id
+        self.bank = bank
+        self.epoch = epoch
+        self.words = words
+        self.majority = None
+        self.stubs = [[] for _ in range(N_LAYERS)]
+        self.dropped = 0
+        self.short = [False] * N_LAYERS
+        self.long = [False] * N_LAYERS
+        self.accepted = [False] * N_LAYERS
+        self.misaligned = [False] * N_LAYERS
+        self.wellformed = {}
+        self.window_used = [False] * N_LAYERS
+        self.last_input = -1
+        self.timing_err = False
+        self.lost = False
+        self.cut = None
+        self.result = None
+
+    @property
+    def header_cycle(self):
+        return self.start + HEADER_CYCLE
+
+    @property
+    def event_id(self):
+        if self.learned:
+            return self.expected_id
+        return self.majority if self.majority is not None else 0
+
+    def flags(self):
+        return [(self.short[l], self.long[l], self.misaligned[l] or not self.accepted[l]) for l in range(N_LAYERS)]
+
+    def any_flag(self):
+        return any(any(f) for f in self.flags())
+
+
+class Frame:
+    __slots__ = ("event", "accepted", "n", "taken", "deadline")
+
+    def __init__(self, event, accepted, count):
+        self.event = event
+        self.accepted = accepted
+        self.n = min(count, MAX_LINK_OBJ)
+        self.taken = 0
+        self.deadline = event.start + DEADLINE
+
+
+class Commit:
+    def __init__(self, access, words, expected, drain_end):
+        self.access = access
+        self.words = tuple(words)
+        self.crc = words_crc(words)
+        self.good = self.crc == expected
+        self.lo = access + COPY_WORDS - COPY_EARLY
+        self.hi = max(access, drain_end) + COPY_WORDS + COPY_LATE
+        self.boundary = None
+
+
+class Model:
+    """Replays a stimulus cycle by cycle and gives the expected lines and APB results."""
+
+    def __init__(self, stim):
+        self.stim = stim
+        self.build = stim.build
+        self.defaults = tuple(default_words(self.build.n_qpt))
+        self.cfg_cache = {}
+        self.events = []
+        self.marker_errors = []
+        self.counter_bases = []
+        self.decisions = []
+        self.uncertain = []
+        self.shadow = list(self.defaults)
+        self.expected_crc = 0
+        self.irq_mask = None
+        self.irq_status = None
+        self.irq_levels = []
+        self.last_crc = 0
+        self.last_crc_known = True
+        self._core_reset()
+
+    # state
+
+    def _core_reset(self):
+        self.locked = False
+        self.lock_cycle = None
+        self.links = [None] * N_LAYERS
+        self.learned = False
+        self.expected_next = 0
+        self.prev_majority = None
+        self.relearn_run = 0
+        self.relearn_last = None
+        self.live = [self.defaults, self.defaults]
+        self.active = 0
+        self.epoch = 0
+        self.commit = None
+        self.current = None
+        self.slot_count = 0
+        self.rejected_bit = 0
+
+    def config(self, words):
+        cfg = self.cfg_cache.get(words)
+        if cfg is None:
+            cfg = decode(words)
+            self.cfg_cache[words] = cfg
+        return cfg
+
+    def _near_uncertain(self, cycle):
+        return any(first - READ_MARGIN <= cycle <= last + READ_MARGIN for first, last in self.uncertain)
+
+    # main loop
+
+    def run(self):
+        stim = self.stim
+        build = self.build
+        if stim.end is None:
+            raise ValueError("the stimulus has no end cycle")
+        resets = sorted(stim.resets)
+        reset_index = 0
+        core = apb_rst = None
+        apb_by_cycle = {}
+        for op in stim.apb:
+            if op.cycle in apb_by_cycle or op.cycle - 1 in apb_by_cycle or op.cycle + 1 in apb_by_cycle:
+                raise ValueError("APB transfers too close at cycle %d" % op.cycle)
+            apb_by_cycle[op.cycle] = op
+        self.core_rises = []
+        previous_core = 0
+        for cycle in range(stim.end + 1):
+            while reset_index < len(resets) and resets[reset_index][0] <= cycle:
+                _, core, apb_rst = resets[reset_index]
+                reset_index += 1
+            if core is None or apb_rst is None:
+                raise ValueError("the stimulus must set both resets in cycle 0")
+            if core and not previous_core:
+                self.core_rises.append(cycle)
+                self._lose_in_flight(cycle)
+            if core != previous_core:
+                self.uncertain.append((cycle, cycle))
+            previous_core = core
+            self.core_level = core
+            self.irq_clear = 0
+            self.irq_set = 0
+            self.mask_write = None
+
+            op = apb_by_cycle.get(cycle)
+            if op is not None:
+                if apb_rst:
+                    raise ValueError("APB access in cycle %d while rst_apb is high" % cycle)
+                self._apb(op, cycle, core)
+
+            if apb_rst:
+                self._apb_reset(cycle)
+            if core:
+                if self.locked:
+                    self.uncertain.append((cycle, cycle))
+                self._core_reset()
+                self.counter_bases.append(cycle)
+                self.last_crc = 0
+                self.last_crc_known = True
+            else:
+                self._core_cycle(cycle)
+                if self.locked and self.commit is not None and self._boundary_next(cycle):
+                    self._decide(cycle)
+
+            self._irq_edge(cycle, core, apb_rst)
+
+        self.core_rises.append(stim.end + 1)
+        for event in self.events:
+            cut = self.core_rises[bisect.bisect_right(self.core_rises, event.start)]
+            event.cut = min(cut, stim.end + 1)
+            if event.header_cycle >= event.cut:
+                event.lost = True
+        self._finish_events()
+        self._finish_reads()
+
+    def _lose_in_flight(self, cycle):
+        for event in self.events:
+            if event.start < cycle <= event.header_cycle:
+                event.lost = True
+
+    def _core_cycle(self, cycle):
+        stim = self.stim
+        build = self.build
+        bx_marker, orbit_marker = stim.markers(cycle)
+        if not self.locked:
+            if orbit_marker:
+                self.locked = True
+                self.lock_cycle = cycle
+                self.uncertain.append((cycle, cycle))
+            return
+        offset = cycle - self.lock_cycle
+        phase = offset % BX_CYCLES
+        bx = (offset // BX_CYCLES) % build.orbit_bx
+        if bx_marker != int(phase == 0) or orbit_marker != int(phase == 0 and bx == 0):
+            self.marker_errors.append(cycle)
+        if offset % SLOT_CYCLES == 0 and offset >= SLOT_CYCLES:
+            self._slot_start(cycle, bx)
+        if self.current is not None and cycle == self.current.start + LINK_WINDOW:
+            self._learn(self.current, cycle)
+        if self.current is not None:
+            words = stim.words.get(cycle, {})
+            for link in range(N_LAYERS):
+                if link in words or self.links[link] is not None:
+                    self._link_cycle(link, cycle, words.get(link))
+
+    # timing, slots and commits
+
+    def _slot_start(self, cycle, bx):
+        event = Event(self.slot_count, cycle, bx, self.learned, self.expected_next if self.learned else None,
+                      self.active, self.epoch, self.live[self.active])
+        self.slot_count += 1
+        self.events.append(event)
+        self.current = event
+
+    def _boundary_next(self, cycle):
+        offset = cycle + 1 - self.lock_cycle
+        return offset >= self.build.orbit_cycles and offset % self.build.orbit_cycles == 0
+
+    def _decide(self, cycle):
+        """Apply or reject decision at the end of cycle, the cycle before the orbit boundary."""
+        commit = self.commit
+        boundary = cycle + 1
+        if boundary <= commit.lo:
+            return
+        if boundary <= commit.hi:
+            raise ModelAmbiguity("the commit written in cycle %d may apply at the boundary of cycle %d or the next"
+                                 % (commit.access, boundary))
+        commit.boundary = boundary
+        self.decisions.append((cycle, commit.good))
+        self.uncertain.append((cycle, boundary))
+        inactive = 1 - self.active
+        self.live[inactive] = commit.words
+        if commit.good:
+            self.active = inactive
+            self.epoch = (self.epoch + 1) & 0xFF
+            self.rejected_bit = 0
+            self.irq_set |= IRQ_APPLIED
+        else:
+            self.rejected_bit = 1
+            self.irq_set |= IRQ_REJECTED
+        self.last_crc = commit.crc
+        self.last_crc_known = True
+        self.commit = None
+
+    def _drain_end(self, cycle):
+        inactive = 1 - self.active
+        end = cycle
+        for event in reversed(self.events):
+            if event.header_cycle < cycle - SLOT_CYCLES * 4:
+                break
+            if event.bank == inactive and not event.lost:
+                end = max(end, event.header_cycle)
+        return end
+
+    def _learn(self, event, cycle):
+        counts = {}
+        for value in event.wellformed.values():
+            counts[value] = counts.get(value, 0) + 1
+        majority = None
+        for value, count in counts.items():
+            if count >= 4:
+                majority = value
+        event.majority = majority
+        was_learned = self.learned
+        if not self.learned:
+            if majority is not None and self.prev_majority is not None and \
+                    majority == (self.prev_majority + 1) & 0xFFFF:
+                self.learned = True
+                self.expected_next = (majority + 1) & 0xFFFF
+                self.relearn_run = 0
+        else:
+            expected = event.expected_id
+            self.expected_next = (expected + 1) & 0xFFFF
+            if majority is not None and majority != expected:
+                if self.relearn_run and majority == (self.relearn_last + 1) & 0xFFFF:
+                    self.relearn_run += 1
+                else:
+                    self.relearn_run = 1
+                self.relearn_last = majority
+                if self.relearn_run >= 4:
+                    self.expected_next = (majority + 1) & 0xFFFF
+                    self.relearn_run = 0
+            else:
+                self.relearn_run = 0
+        if self.learned != was_learned:
+            self.uncertain.append((cycle, cycle))
+        self.prev_majority = majority
+
+    # links
+
+    def _close(self, link):
+        frame = self.links[link]
+        self.links[link] = None
+        if frame.accepted and frame.taken < frame.n:
+            frame.event.short[link] = True
+
+    def _link_cycle(self, link, cycle, sample):
+        frame = self.links[link]
+        if frame is not None and cycle > frame.deadline:
+            self._close(link)
+            frame = None
+        if frame is not None:
+            if sample is None:
+                self._close(link)
+                return
+            eoe, word = sample
+            event = frame.event
+            if frame.accepted and frame.taken < self.build.n_stubs:
+                event.stubs[link].append(Stub(frame.taken, *stub_fields(word)))
+            else:
+                event.dropped += 1
+            event.last_input = max(event.last_input, cycle)
+            frame.taken += 1
+            if eoe:
+                self._close(link)
+            elif frame.taken == frame.n:
+                if frame.accepted:
+                    event.long[link] = True
+                self._close(link)
+            return
+        if sample is None:
+            return
+        eoe, word = sample
+        event = self.current
+        event.last_input = max(event.last_input, cycle)
+        if (word >> 60) != STUB_TYPE_BASE + link:
+            event.dropped += 1
+            event.misaligned[link] = True
+            return
+        count = word & 0xFF
+        word_bx = (word >> 32) & 0xFFF
+        word_id = (word >> 44) & 0xFFFF
+        in_window = cycle - event.start < LINK_WINDOW
+        first = in_window and not event.window_used[link]
+        if in_window:
+            event.window_used[link] = True
+        wellformed = first and word_bx == event.bx
+        if wellformed:
+            event.wellformed[link] = word_id
+        accepted = wellformed and (not event.learned or word_id == event.expected_id)
+        frame = Frame(event, accepted, count)
+        if accepted:
+            event.accepted[link] = True
+            if count > MAX_LINK_OBJ:
+                event.long[link] = True
+        else:
+            event.misaligned[link] = True
+        self.links[link] = frame
+        if eoe or frame.n == 0:
+            if accepted and frame.n == 0 and not eoe:
+                event.long[link] = True
+            self._close(link)
+
+    # interrupts
+
+    def _irq_edge(self, cycle, core, apb_rst):
+        """IRQ_STATUS and IRQ_MASK at the end of cycle, and the irq level of cycle."""
+        if self.irq_status is not None and self.irq_mask is not None:
+            level = int(bool(self.irq_status & self.irq_mask))
+        else:
+            level = None
+        if not self.irq_levels or self.irq_levels[-1][1] != level:
+            self.irq_levels.append((cycle, level))
+
+        if not core:
+            for event in self._events_at_header(cycle):
+                bits = (IRQ_LINK if event.any_flag() else 0) | (IRQ_TIMING if event.timing_err else 0)
+                self.irq_set |= bits
+        if core:
+            self.irq_status = 0
+        elif self.irq_status is not None:
+            self.irq_status = (self.irq_status & ~self.irq_clear) | self.irq_set
+        if apb_rst:
+            self.irq_mask = 0
+        elif self.mask_write is not None:
+            self.irq_mask = self.mask_write
+
+    def _events_at_header(self, cycle):
+        start = cycle - HEADER_CYCLE
+        found = []
+        for event in reversed(self.events):
+            if event.start < start:
+                break
+            if event.start == start and not event.lost:
+                if event.timing_err is False:
+                    position = bisect.bisect_left(self.marker_errors, event.start)
+                    event.timing_err = position < len(self.marker_errors) and \
+                        self.marker_errors[position] <= event.start + SLOT_CYCLES - 1
+                found.append(event)
+        return found
+
+    def irq_pin(self):
+        """[first, last, level] ranges of the irq pin where the level is known."""
+        end = self.stim.end
+        ranges = []
+        for index, (first, level) in enumerate(self.irq_levels):
+            last = self.irq_levels[index + 1][0] - 1 if index + 1 < len(self.irq_levels) else end
+            if level is not None:
+                ranges.append((first, last, level))
+        return ranges
+
+    # APB
+
+    def _apb_reset(self, cycle):
+        self.shadow = list(self.defaults)
+        self.expected_crc = 0
+        if self.commit is not None:
+            commit = self.commit
+            if cycle >= commit.lo:
+                self.last_crc_known = False
+            self.uncertain.append((cycle, cycle))
+            self.commit = None
+
+    def _pending(self, cycle):
+        commit = self.commit
+        if any(abs(decided + 1 - cycle) <= READ_MARGIN for decided, _ in self.decisions[-1:]):
+            return None
+        if commit is None:
+            return False
+        if self.locked and commit.lo < cycle:
+            boundary = self._next_boundary(cycle)
+            if boundary - cycle <= READ_MARGIN:
+                return None
+        return True
+
+    def _next_boundary(self, cycle):
+        period = self.build.orbit_cycles
+        n = max(1, -(-(cycle - self.lock_cycle) // period))
+        return self.lock_cycle + n * period
+
+    def _apb(self, op, cycle, core):
+        build = self.build
+        addr = op.addr
+        if op.write:
+            op.err = self._apb_write(op, cycle, core)
+            return
+        err = 0
+        data = None
+        op.query = None
+        if addr == REG_ID:
+            data = BLOCK_ID
+        elif addr == REG_BUILD0:
+            data = build.n_qpt | (build.n_phi << 8) | (build.n_stubs << 16)
+        elif addr == REG_BUILD1:
+            data = LANE_TRACKS | (build.orbit_bx << 16)
+        elif addr == REG_CTRL:
+            data = 0
+        elif addr == REG_STATUS:
+            op.query = ("snapshot", cycle, self._status(cycle, core))
+        elif addr == REG_EXPECTED_CRC:
+            data = self.expected_crc
+        elif addr == REG_LAST_CRC:
+            if self.commit is None and self.last_crc_known:
+                op.query = ("snapshot", cycle, self.last_crc)
+        elif addr == REG_IRQ_STATUS:
+            data = self.irq_status
+        elif addr == REG_IRQ_MASK:
+            data = self.irq_mask
+        elif addr in EVENT_COUNTERS or addr in (REG_CNT_TIMING, REG_CNT_APPLIED, REG_CNT_COMMITS_REJECTED):
+            if core:
+                err, data = 1, 0
+            else:
+                op.query = ("counter", cycle, addr)
+        elif SHADOW_BASE <= addr < SHADOW_BASE + 4 * CFG_WORDS and addr % 4 == 0:
+            data = self.shadow[(addr - SHADOW_BASE) // 4]
+        elif LIVE_BASE <= addr < LIVE_BASE + 4 * CFG_WORDS and addr % 4 == 0:
+            if core:
+                err, data = 1, 0
+            else:
+                index = (addr - LIVE_BASE) // 4
+                op.query = ("snapshot", cycle, self.live[self.active][index] & word_mask(index))
+        else:
+            err, data = 1, 0
+        op.err = err
+        if op.query is None:
+            op.data = data
+
+    def _apb_write(self, op, cycle, core):
+        addr = op.addr
+        if addr == REG_CTRL:
+            commit = bool(op.data & 1) and bool(op.strb & 1)
+            clear = bool(op.data & 2) and bool(op.strb & 1)
+            commit_bad = False
+            if commit:
+                if core:
+                    commit_bad = True
+                else:
+                    pending = self._pending(cycle)
+                    if pending is None:
+                        raise ModelAmbiguity("COMMIT in cycle %d next to the end of a commit" % cycle)
+                    commit_bad = pending
+            if commit_bad or (clear and core):
+                return 1
+            if commit:
+                self.commit = Commit(cycle, self.shadow, self.expected_crc, self._drain_end(cycle))
+                self.uncertain.append((cycle, cycle))
+            if clear:
+                self.counter_bases.append(cycle)
+            return 0
+        if addr == REG_IRQ_STATUS:
+            if op.strb & 1:
+                self.irq_clear = op.data & 0xF
+            return 0
+        if addr == REG_IRQ_MASK:
+            if op.strb & 1:
+                self.mask_write = op.data & 0xF
+            return 0
+        shadow = SHADOW_BASE <= addr < SHADOW_BASE + 4 * CFG_WORDS and addr % 4 == 0
+        if addr == REG_EXPECTED_CRC or shadow:
+            pending = self._pending(cycle)
+            if pending is None:
+                raise ModelAmbiguity("write in cycle %d next to the end of a commit" % cycle)
+            if pending:
+                return 1
+            mask = 0
+            for byte in range(4):
+                if op.strb >> byte & 1:
+                    mask |= 0xFF << (8 * byte)
+            if addr == REG_EXPECTED_CRC:
+                self.expected_crc = (self.expected_crc & ~mask) | (op.data & mask)
+            else:
+                index = (addr - SHADOW_BASE) // 4
+                self.shadow[index] = ((self.shadow[index] & ~mask) | (op.data & mask)) & word_mask(index)
+            return 0
+        return 1
+
+    def _status(self, cycle, core):
+        commit = self.commit
+        phase = 0
+        if commit is not None:
+            if not commit.hi + READ_MARGIN < cycle:
+                return None
+            phase = 3
+        return (int(self.locked) | (int(self.learned) << 1) | (int(commit is not None) << 2) | (phase << 3) |
+                (self.active << 5) | (self.rejected_bit << 6) | (int(bool(core)) << 7) | (self.epoch << 8))
+
+    # results
+
+    def _finish_events(self):
+        build = self.build
+        errors = self.marker_errors
+        for event in self.events:
+            position = bisect.bisect_left(errors, event.start)
+            event.timing_err = position < len(errors) and errors[position] <= event.start + SLOT_CYCLES - 1
+            if event.lost:
+                continue
+            event.result = evaluate(self.config(event.words), build.n_qpt, build.n_phi, event.stubs)
+
+    def _finish_reads(self):
+        for op in self.stim.apb:
+            if op.query is None:
+                continue
+            kind, cycle, value = op.query
+            if kind == "counter":
+                op.data = self._counter(value, cycle)
+            else:
+                op.data = None if value is None or self._near_uncertain(cycle) else value
+
+    def event_counts(self, event):
+        """Counter increments of one output event, by counter name."""
+        counts = event.result.counts
+        values = {"events": 1, "dropped": event.dropped, "overflow": counts["overflow"]}
+        for key in ("candidates", "truncated", "rejected", "duplicates", "tracks"):
+            values[key] = sum(counts[key])
+        for link, flags in enumerate(event.flags()):
+            values["link%d" % link] = int(any(flags))
+        return values
+
+    def _counter(self, addr, cycle):
+        base_position = bisect.bisect_right(self.counter_bases, cycle) - 1
+        base = self.counter_bases[base_position] if base_position >= 0 else -1
+        if cycle - base <= READ_MARGIN:
+            return None
+
+        def near(cycles):
+            return any(abs(c - cycle) <= READ_MARGIN or abs(c - base) <= READ_MARGIN for c in cycles)
+
+        if addr == REG_CNT_TIMING:
+            inside = [c for c in self.marker_errors if base - READ_MARGIN <= c <= cycle + READ_MARGIN]
+            if near(inside):
+                return None
+            return min(len([c for c in inside if base < c < cycle]), 0xFFFFFFFF)
+        if addr in (REG_CNT_APPLIED, REG_CNT_COMMITS_REJECTED):
+            wanted = addr == REG_CNT_APPLIED
+            decisions = [c for c, good in self.decisions if good == wanted]
+            if near(decisions):
+                return None
+            return sum(1 for c in decisions if base < c < cycle)
+        key = EVENT_COUNTERS[addr]
+        total = 0
+        for event in self.events:
+            if event.lost:
+                continue
+            header = event.header_cycle
+            if abs(header - cycle) <= READ_MARGIN or abs(header - base) <= READ_MARGIN:
+                return None
+            if base < header < cycle:
+                total += self.event_counts(event)[key]
+        return min(total, 0xFFFFFFFF)
+
+    # expected file
+
+    def header_word(self, event, link):
+        flags = event.flags()
+        short = any(f[0] for f in flags)
+        long_ = any(f[1] for f in flags)
+        misaligned = any(f[2] for f in flags)
+        return (len(event.result.tracks[link]) | (event.epoch << 8) | (int(not event.learned) << 16) |
+                (int(short) << 17) | (int(long_) << 18) | (int(misaligned) << 19) | (int(event.timing_err) << 20) |
+                (event.bx << 32) | (event.event_id << 44) | (TRACK_TYPE << 60))
+
+    def status_fields(self, event):
+        flags = 0
+        for link, (short, long_, misaligned) in enumerate(event.flags()):
+            flags |= (int(short) | (int(long_) << 1) | (int(misaligned) << 2)) << (3 * link)
+        counts = event.result.counts
+        return (event.event_id, event.bx, event.epoch, int(event.learned), flags, int(event.timing_err),
+                event.dropped, counts["overflow"], counts["candidates"], counts["truncated"], counts["rejected"],
+                counts["duplicates"], counts["tracks"])
+
+    def output_events(self):
+        return [event for event in self.events if not event.lost]
+
+    def expected_lines(self):
+        timed = []
+        shown = 0
+        for event in self.output_events():
+            header = event.header_cycle
+            shown += 1
+            for link in range(N_LANES):
+                timed.append((header, 0, link, "H %d %d %016x" % (header, link, self.header_word(event, link))))
+                tracks = event.result.tracks[link]
+                for j, word in enumerate(tracks):
+                    cycle = header + 1 + j
+                    if cycle < event.cut:
+                        timed.append((cycle, 1, link, "K %d %d %016x %d" % (cycle, link, word,
+                                                                               int(j == len(tracks) - 1))))
+            (event_id, bx, epoch, learned, flags, timing_err, dropped, overflow, cand, trunc, rej, dup,
+             trk) = self.status_fields(event)
+            timed.append((header, 2, 0, "S %d %d %d %d %d %05x %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
+                header, event_id, bx, epoch, learned, flags, timing_err, dropped, overflow, cand[0], cand[1],
+                trunc[0], trunc[1], rej[0], rej[1], dup[0], dup[1], trk[0], trk[1])))
+            timed.append((header, 3, 0, "Q %d %d" % (event.start, event.last_input)))
+        timed.sort(key=lambda item: item[:3])
+        lines = [line for _, _, _, line in timed]
+        lines += ["I %d %d %d" % r for r in self.irq_pin()]
+        lines.append("E %d" % shown)
+        return lines
