@@ -1,4 +1,5 @@
 // Dahlia-PF RTL, packages and interfaces first
+rtl/dpf_base_pkg.sv
 rtl/dpf_tables_pkg.sv
 rtl/dpf_pkg.sv
 rtl/dpf_cand_if.sv

@@ -121,7 +121,7 @@ module dpf_apb_regs
   assign in_shadow = (paddr[11:10] == SHADOW_BASE[11:10]) && (paddr[1:0] == 2'd0);
   assign in_live = (paddr[11:10] == LIVE_BASE[11:10]) && (paddr[1:0] == 2'd0);
   assign in_counters = (paddr >= REG_CNT_EVENTS) && (paddr <= CNT_LAST) && (paddr[1:0] == 2'd0);
-  assign counter_index = 4'((paddr - REG_CNT_EVENTS) >> 2);
+  assign counter_index = 4'((paddr - APB_ADDR_W'(REG_CNT_EVENTS)) >> 2);
   assign live_index = word_index;
   assign shadow_word = dpf_cfg_read(shadow, word_index);
   assign commit_request = pstrb[0] && pwdata[CTRL_COMMIT];

@@ -1,26 +1,30 @@
-// The event builder joins the five link receivers to one aligned object stream per event.
+// The event builder joins the link receivers to one aligned object stream per event.
 // Accepted objects wait in a small FIFO per link and leave together, object i of every link in cycle S + 17 + i, with
 // the event tag. Drops, link flags and the timing error are summed per slot parity and handed over with the last
 // index in S + 80. At the end of each header window we vote on the well-formed header IDs to learn the expected ID.
 module dpf_event_builder
-  import dpf_pkg::*;
-(
+  import dpf_base_pkg::*;
+#(
+    parameter int unsigned LINKS = 5,
+    parameter logic [LINKS-1:0][HDR_TYPE_W-1:0] LINK_TYPES = {TYPE_MU, TYPE_EM, TYPE_HAD, TYPE_TRACK, TYPE_TRACK},
+    parameter int unsigned VOTE = 3
+) (
     input logic clk,
     input logic rst,
 
-    input logic [N_LINKS-1:0] link_valid,
-    input logic [N_LINKS-1:0] link_eoe,
-    input logic [N_LINKS-1:0][63:0] link_data,
+    input logic [LINKS-1:0] link_valid,
+    input logic [LINKS-1:0] link_eoe,
+    input logic [LINKS-1:0][63:0] link_data,
 
     dpf_timing_if.sink tim,
     dpf_lane_if.source lanes,
-    dpf_stat_if.learn  learn
+    output logic id_learned
 );
 
   localparam int unsigned ENTRY_W = 1 + 6 + 64;
   localparam int unsigned FIFO_DEPTH = LINK_WINDOW + 1;
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam logic [HDR_TYPE_W-1:0] LINK_TYPE[N_LINKS] = '{TYPE_TRACK, TYPE_TRACK, TYPE_HAD, TYPE_EM, TYPE_MU};
+  localparam int unsigned VOTES_W = $clog2(LINKS + 1);
 
   typedef struct packed {
     logic parity;
@@ -41,29 +45,29 @@ module dpf_event_builder
   logic [EVENT_ID_W-1:0] expected_q;
 
   // Link receivers and deskew FIFOs
-  logic [N_LINKS-1:0] rx_push;
-  logic [N_LINKS-1:0][63:0] rx_word;
-  logic [N_LINKS-1:0] rx_push_parity;
-  logic [N_LINKS-1:0][5:0] rx_push_index;
-  logic [N_LINKS-1:0] rx_drop;
-  logic [N_LINKS-1:0] rx_drop_parity;
-  logic [N_LINKS-1:0][1:0][2:0] rx_flags;
-  logic [N_LINKS-1:0] header_ok;
-  logic [N_LINKS-1:0][EVENT_ID_W-1:0] header_id;
+  logic [LINKS-1:0] rx_push;
+  logic [LINKS-1:0][63:0] rx_word;
+  logic [LINKS-1:0] rx_push_parity;
+  logic [LINKS-1:0][5:0] rx_push_index;
+  logic [LINKS-1:0] rx_drop;
+  logic [LINKS-1:0] rx_drop_parity;
+  logic [LINKS-1:0][1:0][2:0] rx_flags;
+  logic [LINKS-1:0] header_ok;
+  logic [LINKS-1:0][EVENT_ID_W-1:0] header_id;
 
-  logic [N_LINKS-1:0] fifo_pop;
-  logic [N_LINKS-1:0] fifo_valid;
-  entry_t [N_LINKS-1:0] fifo_head;
+  logic [LINKS-1:0] fifo_pop;
+  logic [LINKS-1:0] fifo_valid;
+  entry_t [LINKS-1:0] fifo_head;
   // Occupancy is read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [N_LINKS-1:0][FIFO_COUNT_W-1:0] fifo_count;
+  logic [LINKS-1:0][FIFO_COUNT_W-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  for (genvar l = 0; l < N_LINKS; l++) begin : gen_link
+  for (genvar l = 0; l < LINKS; l++) begin : gen_link
     entry_t push_entry;
 
     dpf_link_rx #(
-        .HDR_TYPE(LINK_TYPE[l])
+        .HDR_TYPE(LINK_TYPES[l])
     ) u_rx (
         .clk(clk),
         .rst(rst),
@@ -108,7 +112,7 @@ module dpf_event_builder
 
   always_comb begin
     drops_in = '0;
-    for (int unsigned l = 0; l < N_LINKS; l++) begin
+    for (int unsigned l = 0; l < LINKS; l++) begin
       drops_in[rx_drop_parity[l]] = drops_in[rx_drop_parity[l]] + COUNT_W'(rx_drop[l]);
     end
   end
@@ -132,7 +136,7 @@ module dpf_event_builder
 
   // Pairwise ID match at the window end
   logic vote_q;
-  logic [N_LINKS-1:0][N_LINKS-1:0] match_q;
+  logic [LINKS-1:0][LINKS-1:0] match_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -144,28 +148,28 @@ module dpf_event_builder
 
   always_ff @(posedge clk) begin
     if (window_end) begin
-      for (int unsigned l = 0; l < N_LINKS; l++) begin
-        for (int unsigned m = 0; m < N_LINKS; m++) begin
+      for (int unsigned l = 0; l < LINKS; l++) begin
+        for (int unsigned m = 0; m < LINKS; m++) begin
           match_q[l][m] <= header_ok[l] && header_ok[m] && header_id[l] == header_id[m];
         end
       end
     end
   end
 
-  // Majority of three links
+  // Majority of VOTE links, the lowest such link giving the ID
   logic major_found;
   logic [EVENT_ID_W-1:0] major_id;
 
   always_comb begin
     major_found = 1'b0;
     major_id = '0;
-    for (int l = N_LINKS - 1; l >= 0; l--) begin
-      logic [2:0] votes;
+    for (int l = LINKS - 1; l >= 0; l--) begin
+      logic [VOTES_W-1:0] votes;
       votes = '0;
-      for (int unsigned m = 0; m < N_LINKS; m++) begin
-        votes = votes + 3'(match_q[l][m]);
+      for (int unsigned m = 0; m < LINKS; m++) begin
+        votes = votes + VOTES_W'(match_q[l][m]);
       end
-      if (votes >= 3'd3) begin
+      if (votes >= VOTES_W'(VOTE)) begin
         major_found = 1'b1;
         major_id = header_id[l];
       end
@@ -232,7 +236,7 @@ module dpf_event_builder
     end
   end
 
-  assign learn.id_learned = learned_q;
+  assign id_learned = learned_q;
 
   // Aligned readout sequence
   logic active_q;
@@ -269,36 +273,37 @@ module dpf_event_builder
     end
   end
 
-  for (genvar l = 0; l < N_LINKS; l++) begin : gen_pop
+  for (genvar l = 0; l < LINKS; l++) begin : gen_pop
     assign fifo_pop[l] = active_q && fifo_valid[l] && fifo_head[l].parity == event_parity_q &&
         fifo_head[l].index == index_q;
   end
 
   // Lane outputs
-  logic [LINK_FLAGS_W-1:0] link_flags;
+  logic [3*LINKS-1:0] link_flags;
 
   always_comb begin
-    for (int unsigned l = 0; l < N_LINKS; l++) begin
+    for (int unsigned l = 0; l < LINKS; l++) begin
       link_flags[3*l+:3] = rx_flags[l][event_parity_q];
       lanes.word[l] = fifo_head[l].word;
     end
   end
 
   assign lanes.first = active_q && index_q == '0;
-  assign lanes.last  = active_q && index_q == 6'(MAX_LINK_OBJ - 1);
+  assign lanes.last = active_q && index_q == 6'(MAX_LINK_OBJ - 1);
   assign lanes.index = index_q;
   assign lanes.valid = fifo_pop;
 
-  always_comb begin
-    lanes.tag = '0;
-    lanes.tag.event_id = tag_id_q;
-    lanes.tag.bx = tag_bx_q;
-    lanes.tag.bank = tag_bank_q;
-    lanes.tag.epoch = tag_epoch_q;
-    lanes.tag.id_learned = tag_learned_q;
-    lanes.tag.link_flags = link_flags;
-    lanes.tag.timing_err = timing_err_q[event_parity_q];
-    lanes.tag.drops = drops_q[event_parity_q];
-  end
+  assign lanes.event_id = tag_id_q;
+  assign lanes.bx = tag_bx_q;
+  assign lanes.bank = tag_bank_q;
+  assign lanes.epoch = tag_epoch_q;
+  assign lanes.id_learned = tag_learned_q;
+  assign lanes.link_flags = link_flags;
+  assign lanes.timing_err = timing_err_q[event_parity_q];
+  assign lanes.drops = drops_q[event_parity_q];
+
+  // The vote of this slot settles in the cycle of lanes.first, so that cycle takes it straight from the vote.
+  assign lanes.major_valid = vote_q ? major_found : major_q;
+  assign lanes.major_id = vote_q ? major_id : major_id_q;
 
 endmodule

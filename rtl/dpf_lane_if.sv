@@ -1,14 +1,93 @@
-// Aligned object lanes from the event builder
-interface dpf_lane_if;
-  import dpf_pkg::*;
+// Aligned object lanes and event tag from the event builder
+interface dpf_lane_if #(
+    parameter int unsigned LINKS = 5
+);
+  import dpf_base_pkg::*;
 
   logic first;
   logic last;
   logic [5:0] index;
-  logic [N_LINKS-1:0] valid;
-  logic [N_LINKS-1:0][63:0] word;
-  dpf_tag_t tag;
+  logic [LINKS-1:0] valid;
+  logic [LINKS-1:0][63:0] word;
 
-  modport source(output first, output last, output index, output valid, output word, output tag);
-  modport sink(input first, input last, input index, input valid, input word, input tag);
+  // Event tag
+  logic [EVENT_ID_W-1:0] event_id;
+  logic [BX_W-1:0] bx;
+  logic bank;
+  logic [EPOCH_W-1:0] epoch;
+  logic id_learned;
+  logic [3*LINKS-1:0] link_flags;
+  logic timing_err;
+  logic [COUNT_W-1:0] drops;
+  logic major_valid;
+  logic [EVENT_ID_W-1:0] major_id;
+
+  // The same tag as one record, for consumers that carry it whole
+  typedef struct packed {
+    logic [EVENT_ID_W-1:0] event_id;
+    logic [BX_W-1:0] bx;
+    logic bank;
+    logic [EPOCH_W-1:0] epoch;
+    logic id_learned;
+    logic [3*LINKS-1:0] link_flags;
+    logic timing_err;
+    logic [COUNT_W-1:0] drops;
+    logic major_valid;
+    logic [EVENT_ID_W-1:0] major_id;
+  } lane_tag_t;
+
+  // A consumer of the record may read only some of its fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_tag_t tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tag = '{
+          event_id: event_id,
+          bx: bx,
+          bank: bank,
+          epoch: epoch,
+          id_learned: id_learned,
+          link_flags: link_flags,
+          timing_err: timing_err,
+          drops: drops,
+          major_valid: major_valid,
+          major_id: major_id
+      };
+
+  modport source(
+      output first,
+      output last,
+      output index,
+      output valid,
+      output word,
+      output event_id,
+      output bx,
+      output bank,
+      output epoch,
+      output id_learned,
+      output link_flags,
+      output timing_err,
+      output drops,
+      output major_valid,
+      output major_id
+  );
+
+  modport sink(
+      input first,
+      input last,
+      input index,
+      input valid,
+      input word,
+      input event_id,
+      input bx,
+      input bank,
+      input epoch,
+      input id_learned,
+      input link_flags,
+      input timing_err,
+      input drops,
+      input major_valid,
+      input major_id,
+      input tag
+  );
 endinterface

@@ -4,7 +4,7 @@
 // objects go out tagged with the slot parity and their index, while drops and the short, long and misaligned flags
 // are kept per slot parity until the event builder reads them.
 module dpf_link_rx
-  import dpf_pkg::*;
+  import dpf_base_pkg::*;
 #(
     parameter logic [HDR_TYPE_W-1:0] HDR_TYPE = TYPE_TRACK
 ) (

@@ -1,14 +1,76 @@
-// Shared widths, formats, register map and schedule of Dahlia-PF
+// Widths, formats, register map and schedule of Dahlia-PF
 package dpf_pkg;
 
-  // Clock and slot schedule
-  localparam int unsigned BX_CYCLES = 11;
-  localparam int unsigned SLOT_BX = 6;
-  localparam int unsigned SLOT_CYCLES = BX_CYCLES * SLOT_BX;
-  localparam int unsigned LINK_WINDOW = 16;
-  localparam int unsigned MAX_LINK_OBJ = 64;
-  localparam int unsigned DEADLINE = LINK_WINDOW + MAX_LINK_OBJ - 1;
-  localparam int unsigned ALIGN_START = LINK_WINDOW + 1;
+  import dpf_base_pkg::*;
+
+  // Shared names, seen by every file that imports dpf_pkg
+  // slang exports a wildcard-imported name only where this package uses it, so each one is exported by name.
+  export dpf_base_pkg::BX_CYCLES;
+  export dpf_base_pkg::SLOT_BX;
+  export dpf_base_pkg::SLOT_CYCLES;
+  export dpf_base_pkg::LINK_WINDOW;
+  export dpf_base_pkg::MAX_LINK_OBJ;
+  export dpf_base_pkg::DEADLINE;
+  export dpf_base_pkg::ALIGN_START;
+  export dpf_base_pkg::COUNT_W;
+  export dpf_base_pkg::PT_W;
+  export dpf_base_pkg::ETA_W;
+  export dpf_base_pkg::PHI_W;
+  export dpf_base_pkg::Z0_W;
+  export dpf_base_pkg::QUAL_W;
+  export dpf_base_pkg::OBJ_PT_LSB;
+  export dpf_base_pkg::OBJ_ETA_LSB;
+  export dpf_base_pkg::OBJ_PHI_LSB;
+  export dpf_base_pkg::OBJ_Z0_LSB;
+  export dpf_base_pkg::OBJ_QUAL_LSB;
+  export dpf_base_pkg::HDR_COUNT_LSB;
+  export dpf_base_pkg::HDR_COUNT_W;
+  export dpf_base_pkg::HDR_BX_LSB;
+  export dpf_base_pkg::BX_W;
+  export dpf_base_pkg::HDR_ID_LSB;
+  export dpf_base_pkg::EVENT_ID_W;
+  export dpf_base_pkg::HDR_TYPE_LSB;
+  export dpf_base_pkg::HDR_TYPE_W;
+  export dpf_base_pkg::TYPE_TRACK;
+  export dpf_base_pkg::TYPE_HAD;
+  export dpf_base_pkg::TYPE_EM;
+  export dpf_base_pkg::TYPE_MU;
+  export dpf_base_pkg::EPOCH_W;
+  export dpf_base_pkg::FLAG_SHORT;
+  export dpf_base_pkg::FLAG_LONG;
+  export dpf_base_pkg::FLAG_MISALIGNED;
+  export dpf_base_pkg::dpf_commit_phase_e;
+  export dpf_base_pkg::COMMIT_IDLE;
+  export dpf_base_pkg::COMMIT_DRAIN;
+  export dpf_base_pkg::COMMIT_COPY;
+  export dpf_base_pkg::COMMIT_ORBIT;
+  export dpf_base_pkg::REG_ID;
+  export dpf_base_pkg::REG_BUILD0;
+  export dpf_base_pkg::REG_BUILD1;
+  export dpf_base_pkg::REG_CTRL;
+  export dpf_base_pkg::REG_STATUS;
+  export dpf_base_pkg::REG_EXPECTED_CRC;
+  export dpf_base_pkg::REG_LAST_CRC;
+  export dpf_base_pkg::REG_IRQ_STATUS;
+  export dpf_base_pkg::REG_IRQ_MASK;
+  export dpf_base_pkg::REG_CNT_EVENTS;
+  export dpf_base_pkg::CTRL_COMMIT;
+  export dpf_base_pkg::CTRL_CLEAR;
+  export dpf_base_pkg::ST_LOCKED;
+  export dpf_base_pkg::ST_ID_LEARNED;
+  export dpf_base_pkg::ST_PENDING;
+  export dpf_base_pkg::ST_PHASE_LSB;
+  export dpf_base_pkg::ST_ACTIVE_BANK;
+  export dpf_base_pkg::ST_REJECTED;
+  export dpf_base_pkg::ST_CORE_RESET;
+  export dpf_base_pkg::ST_EPOCH_LSB;
+  export dpf_base_pkg::IRQ_APPLIED;
+  export dpf_base_pkg::IRQ_REJECTED;
+  export dpf_base_pkg::IRQ_LINK;
+  export dpf_base_pkg::IRQ_TIMING;
+  export dpf_base_pkg::IRQ_W;
+
+  // Schedule
   localparam int unsigned REGION_SLOT = 11;
 
   // Unit latencies, fixed by the schedule (cycles)
@@ -25,49 +87,21 @@ package dpf_pkg;
   localparam int unsigned N_LINKS = 5;
   localparam int unsigned N_REGION_CANDS = 32;
   localparam int unsigned N_OUT = 64;
-  localparam int unsigned COUNT_W = 10;
   localparam int unsigned TRAILER_REGION_W = 7;
 
-  // Object fields
-  localparam int unsigned PT_W = 16;
-  localparam int unsigned ETA_W = 10;
-  localparam int unsigned PHI_W = 10;
-  localparam int unsigned Z0_W = 10;
-  localparam int unsigned QUAL_W = 4;
+  // Distances
   localparam int unsigned DR2_W = 15;
   localparam int unsigned CONE_W = 14;
   localparam int unsigned DELTA_CAP = 127;
 
-  localparam int unsigned OBJ_PT_LSB = 0;
-  localparam int unsigned OBJ_ETA_LSB = 16;
-  localparam int unsigned OBJ_PHI_LSB = 26;
-  localparam int unsigned OBJ_Z0_LSB = 36;
-  localparam int unsigned OBJ_QUAL_LSB = 46;
-
-  // Link header
-  localparam int unsigned HDR_COUNT_LSB = 0;
-  localparam int unsigned HDR_COUNT_W = 8;
-  localparam int unsigned HDR_BX_LSB = 32;
-  localparam int unsigned BX_W = 12;
-  localparam int unsigned HDR_ID_LSB = 44;
-  localparam int unsigned EVENT_ID_W = 16;
-  localparam int unsigned HDR_TYPE_LSB = 60;
-  localparam int unsigned HDR_TYPE_W = 4;
-
+  // Links
   localparam int unsigned LINK_TRK1 = 1;
   localparam int unsigned LINK_HAD = 2;
   localparam int unsigned LINK_EM = 3;
   localparam int unsigned LINK_MU = 4;
 
-  localparam logic [HDR_TYPE_W-1:0] TYPE_TRACK = 4'h1;
-  localparam logic [HDR_TYPE_W-1:0] TYPE_HAD = 4'h2;
-  localparam logic [HDR_TYPE_W-1:0] TYPE_EM = 4'h3;
-  localparam logic [HDR_TYPE_W-1:0] TYPE_MU = 4'h4;
-
-  localparam int unsigned EPOCH_W = 8;
-  localparam int unsigned FLAG_SHORT = 0;
-  localparam int unsigned FLAG_LONG = 1;
-  localparam int unsigned FLAG_MISALIGNED = 2;
+  localparam logic [N_LINKS-1:0][HDR_TYPE_W-1:0] LINK_TYPES = {TYPE_MU, TYPE_EM, TYPE_HAD, TYPE_TRACK, TYPE_TRACK};
+  localparam int unsigned ID_VOTE = 3;
   localparam int unsigned LINK_FLAGS_W = 3 * N_LINKS;
 
   // Decoded object
@@ -205,18 +239,8 @@ package dpf_pkg;
   localparam int unsigned CW_RES_EM_BASE = 96;
   localparam int unsigned CW_WEIGHT_BASE = 128;
 
-  // APB register map (byte addresses)
+  // Dahlia-PF registers (byte addresses), beside the common ones
   localparam int unsigned APB_ADDR_W = 12;
-  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_BUILD0 = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_BUILD1 = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_EXPECTED_CRC = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_LAST_CRC = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_MASK = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_EVENTS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_DROPS = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_OUTSIDE = 12'h048;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_REGZ_TRUNC = 12'h04C;
@@ -232,32 +256,6 @@ package dpf_pkg;
   localparam logic [APB_ADDR_W-1:0] LIVE_BASE = 12'h800;
 
   localparam logic [31:0] BLOCK_ID = 32'h4450_4601;
-
-  localparam int unsigned CTRL_COMMIT = 0;
-  localparam int unsigned CTRL_CLEAR = 1;
-
-  localparam int unsigned ST_LOCKED = 0;
-  localparam int unsigned ST_ID_LEARNED = 1;
-  localparam int unsigned ST_PENDING = 2;
-  localparam int unsigned ST_PHASE_LSB = 3;
-  localparam int unsigned ST_ACTIVE_BANK = 5;
-  localparam int unsigned ST_REJECTED = 6;
-  localparam int unsigned ST_CORE_RESET = 7;
-  localparam int unsigned ST_EPOCH_LSB = 8;
-
-  localparam int unsigned IRQ_APPLIED = 0;
-  localparam int unsigned IRQ_REJECTED = 1;
-  localparam int unsigned IRQ_LINK = 2;
-  localparam int unsigned IRQ_TIMING = 3;
-  localparam int unsigned IRQ_W = 4;
-
-  // Commit engine phases
-  typedef enum logic [1:0] {
-    COMMIT_IDLE = 2'd0,
-    COMMIT_DRAIN = 2'd1,
-    COMMIT_COPY = 2'd2,
-    COMMIT_ORBIT = 2'd3
-  } dpf_commit_phase_e;
 
   // Lanes and regions per lane
   function automatic int unsigned dpf_lanes(input int unsigned n_regions);

@@ -194,7 +194,17 @@ module dpf_regionizer
   // Taken the cycle after the last insert, while the counters still hold this event.
   always_ff @(posedge clk) begin
     if (lanes.last) begin
-      tag_last <= lanes.tag;
+      tag_last <= '{
+          event_id: lanes.event_id,
+          bx: lanes.bx,
+          bank: lanes.bank,
+          epoch: lanes.epoch,
+          link_flags: lanes.link_flags,
+          timing_err: lanes.timing_err,
+          id_learned: lanes.id_learned,
+          drops: lanes.drops,
+          outside: '0
+      };
     end
   end
 

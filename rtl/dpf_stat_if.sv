@@ -11,6 +11,5 @@ interface dpf_stat_if;
   logic id_learned;
 
   modport source(output event_done, output tag, output causes);
-  modport learn(output id_learned);
   modport sink(input event_done, input tag, input causes, input id_learned);
 endinterface

@@ -1,6 +1,6 @@
 // Bunch-crossing and slot counters, locked to the orbit marker
 module dpf_timing
-  import dpf_pkg::*;
+  import dpf_base_pkg::*;
 #(
     parameter int unsigned ORBIT_BX = 3564
 ) (
@@ -10,7 +10,9 @@ module dpf_timing
     input logic bx_marker,
     input logic orbit_marker,
 
-    dpf_cfg_if.sink cfg,
+    input logic active_bank,
+    input logic [EPOCH_W-1:0] epoch,
+
     dpf_timing_if.source tim
 );
 
@@ -88,8 +90,8 @@ module dpf_timing
       slot_bx_q <= bx_next;
     end
     if (slot_start_q) begin
-      slot_bank_q  <= cfg.active_bank;
-      slot_epoch_q <= cfg.epoch;
+      slot_bank_q  <= active_bank;
+      slot_epoch_q <= epoch;
     end
   end
 

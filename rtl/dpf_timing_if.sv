@@ -1,6 +1,6 @@
 // Slot schedule from dpf_timing
 interface dpf_timing_if;
-  import dpf_pkg::*;
+  import dpf_base_pkg::*;
 
   logic locked;
   logic running;

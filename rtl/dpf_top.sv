@@ -45,7 +45,7 @@ module dpf_top
   dpf_timing_if tim_bus ();
   dpf_cfg_if cfg_bus ();
   dpf_stat_if stat_bus ();
-  dpf_lane_if lane_bus ();
+  dpf_lane_if #(.LINKS(N_LINKS)) lane_bus ();
   dpf_vertex_if vertex_bus ();
   dpf_region_if #(
       .LANES(LANES),
@@ -71,11 +71,16 @@ module dpf_top
       .rst(rst_core),
       .bx_marker(bx_marker),
       .orbit_marker(orbit_marker),
-      .cfg(cfg_bus),
+      .active_bank(cfg_bus.active_bank),
+      .epoch(cfg_bus.epoch),
       .tim(tim_bus)
   );
 
-  dpf_event_builder u_event_builder (
+  dpf_event_builder #(
+      .LINKS(N_LINKS),
+      .LINK_TYPES(LINK_TYPES),
+      .VOTE(ID_VOTE)
+  ) u_event_builder (
       .clk(clk),
       .rst(rst_core),
       .link_valid(link_valid),
@@ -83,7 +88,7 @@ module dpf_top
       .link_data(link_data),
       .tim(tim_bus),
       .lanes(lane_bus),
-      .learn(stat_bus)
+      .id_learned(stat_bus.id_learned)
   );
 
   dpf_regionizer #(

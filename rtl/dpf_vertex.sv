@@ -63,10 +63,10 @@ module dpf_vertex
     logic [PT_W-1:0] pt_max;
     logic [QUAL_W-1:0] qual_min;
     logic [WINDOW_W-1:0] window_cfg;
-    pt_min = cfg.bank[lanes.tag.bank].vtx_pt_min;
-    pt_max = cfg.bank[lanes.tag.bank].vtx_pt_max;
-    qual_min = cfg.bank[lanes.tag.bank].vtx_qual_min;
-    window_cfg = cfg.bank[lanes.tag.bank].vtx_window;
+    pt_min = cfg.bank[lanes.bank].vtx_pt_min;
+    pt_max = cfg.bank[lanes.bank].vtx_pt_max;
+    qual_min = cfg.bank[lanes.bank].vtx_qual_min;
+    window_cfg = cfg.bank[lanes.bank].vtx_window;
     for (int t = 0; t < TRACKS; t++) begin
       logic [  PT_W-1:0] pt;
       logic [QUAL_W-1:0] qual;
@@ -82,7 +82,7 @@ module dpf_vertex
       bin[t] <= {~z0[Z0_W-1], z0[Z0_W-2-:BIN_W-1]};
     end
     window   <= window_cfg == '0 ? WINDOW_W'(1) : window_cfg;
-    weigh_id <= lanes.tag.event_id;
+    weigh_id <= lanes.event_id;
   end
 
   // Windows covering each bin

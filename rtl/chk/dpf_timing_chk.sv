@@ -1,6 +1,6 @@
 // Assertions on the slot schedule of dpf_timing
 module dpf_timing_chk
-  import dpf_pkg::*;
+  import dpf_base_pkg::*;
 #(
     parameter int unsigned ORBIT_BX = 3564
 ) (

@@ -11,7 +11,7 @@ trap 'rm -rf "$work"' EXIT
 "$work/check_regs" >"$work/header.txt"
 
 verilator --binary --quiet -Wno-UNUSEDPARAM -Wno-WIDTHEXPAND --top-module dump_pkg -Mdir "$work/obj" \
-  "$root/rtl/dpf_tables_pkg.sv" "$root/rtl/dpf_pkg.sv" "$here/dump_pkg.sv" >"$work/build.log" 2>&1 ||
+  "$root/rtl/dpf_base_pkg.sv" "$root/rtl/dpf_tables_pkg.sv" "$root/rtl/dpf_pkg.sv" "$here/dump_pkg.sv" >"$work/build.log" 2>&1 ||
   {
     cat "$work/build.log"
     exit 1
