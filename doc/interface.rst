@@ -766,6 +766,43 @@ These accesses complete with ``pslverr`` high and change nothing:
 
 A CTRL write with both a rejected COMMIT and a CLEAR_COUNTERS does neither.
 
+Interrupts
+~~~~~~~~~~
+
+An IRQ_STATUS bit is set at the end of the cycle given below. A read whose access phase is in that cycle still
+returns the old value, and a read one cycle later returns the bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set at the end of
+   * - 0 commit applied
+     - cycle S - 1, where S is the orbit boundary at which the commit applies
+   * - 1 commit rejected
+     - cycle S - 1, where S is the orbit boundary at which the commit is rejected
+   * - 2 link error
+     - the cycle of the event's last output word, D + ``OUT_OFFSET``
+   * - 3 timing error
+     - the cycle of the event's last output word, D + ``OUT_OFFSET``
+
+For example, at six regions the event of the slot that starts in cycle S sends its last word in cycle S + 324. When
+it has a link flag, bit 2 is set at the end of that cycle and reads as 1 from cycle S + 325. A commit that applies at
+the orbit boundary S sets bit 0 at the same edge that flips the active bank, so the first cycle with the bit set is S.
+
+A write of 1 to an IRQ_STATUS bit clears it at the end of the write's access phase. When the access phase is the
+cycle in which the bit is set, the set wins and the bit stays 1. A clear one cycle later clears it.
+
+``irq`` is the OR of the IRQ_STATUS bits that IRQ_MASK enables, with no register after it. It is high from the
+first cycle in which an enabled bit reads as 1, and low from the cycle after the access phase of the W1C write that
+clears the last enabled bit. A change of IRQ_MASK acts on ``irq`` from the cycle after the access phase of its write.
+
+A core reset clears IRQ_STATUS at the end of every cycle in which ``rst_core`` is high, and no bit is set in such a
+cycle. An event whose last output word is in the first cycle of a core reset therefore sets nothing, while the bits
+of an event whose last word was in the cycle before read as 1 for that one reset cycle. An APB reset clears IRQ_MASK
+at the end of every cycle in which ``rst_apb`` is high and leaves IRQ_STATUS alone, so ``irq`` is low from the cycle
+after the first cycle of an APB reset.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -784,14 +821,14 @@ Requests that meet
      - the locked value
    * - copy finishes in the cycle before an orbit boundary
      - the commit applies at that boundary
-   * - IRQ_STATUS clear in the cycle a bit is set
+   * - IRQ_STATUS clear with its access phase in the cycle that sets the bit
      - the bit is set
    * - ``rst_core`` during drain, copy or orbit wait
      - the commit is aborted, see below
    * - ``rst_apb`` during drain, copy or orbit wait
      - the commit is aborted, see below
    * - ``rst_apb`` in the cycle of the apply or reject decision
-     - the abort wins, so the bank does not flip and nothing is counted
+     - the abort wins, so the bank does not flip, nothing is counted and no IRQ_STATUS bit is set
 
 Resets
 ------

@@ -24,12 +24,16 @@ master from a stimulus file, and the output monitor collects frames. For every f
 At the end every expected frame must have arrived exactly once. All runs use random initial state
 (``--x-initial unique`` with ``+verilator+rand+reset+2``) and the bound checkers in ``rtl/chk``.
 
-The model also follows IRQ_STATUS. A bit is set when an event with a link or timing flag sends its last word, or
-when a commit applies or is rejected, and it is cleared by a write of 1 with strobe 0 or by a core reset. The
-specification does not give the cycle of the set, so a read within three cycles of it, or of an orbit boundary at
-which a commit may end, is not checked. A bit stays open after a clear that met such a window until it is set again
-for certain. Every other read is compared exactly. The scoreboard checks ``irq`` in every cycle against IRQ_STATUS
-and IRQ_MASK as the model has them, except within three cycles of a change of the expected level.
+The model also follows IRQ_STATUS and IRQ_MASK to the cycle, with the set, clear and reset cycles of the interface
+specification ("Interrupts"). Every IRQ_STATUS read is compared exactly, and the testbench refuses an IRQ_STATUS read
+without an expected value. The scoreboard checks ``irq`` in every cycle from cycle 1, the first after the reset that
+starts every test, to the end of the run, and fails when it has not checked all of them.
+
+The model leaves one thing open. When the drain and copy of a commit may end on either side of an orbit boundary, it
+does not know which of the two boundaries the commit takes, so the commit's bit is open from the first of them until
+the second. After a clear between the two, the bit stays open until it is cleared, set or reset again. The model
+stops with an error when a read or an unmasked bit meets such an open bit, and the generator keeps its IRQ_STATUS
+reads and interrupt masks away from them.
 
 .. list-table:: Scenarios of ``dv/model/gen.py``
    :header-rows: 1
@@ -71,7 +75,8 @@ and IRQ_MASK as the model has them, except within three cycles of a change of th
      - default, 32 tracks
    * - ``commit_races``
      - commits 1 to 400 cycles after a flip, in and before the boundary cycle, refused accesses while pending, a bad
-       CRC with six events in flight, each interrupt bit set, read, masked and unmasked on ``irq`` and cleared
+       CRC with six events in flight, each interrupt bit set, read, masked and unmasked on ``irq`` and cleared, and
+       clears of the link, applied and rejected bits in the cycle that sets them and in the cycle after
      - default
    * - ``resets``
      - each reset alone in mid-traffic and in each commit phase, accesses in the first cycle after release,

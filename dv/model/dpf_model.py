@@ -1374,76 +1374,79 @@ class Model:
         commit = self.commit
         if commit is not None and commit.maybe_since is not None:
             bit = IRQ_APPLIED if commit.good else IRQ_REJECTED
-            self.irq_open.append((commit.maybe_since - READ_MARGIN, cycle, bit))
+            self.irq_open.append((commit.maybe_since, bit))
 
     def _irq_timeline(self):
         """IRQ_STATUS as (value, unknown bits) from each cycle in irq_starts on."""
-        margin = READ_MARGIN
         end = self.stim.end
-        windows = {}
+        core_cycles = self.core_cycles
 
-        # a bit is set once somewhere in [low, high], surely or maybe
-        def window(low, high, bits, certain):
-            low = max(low, 0)
-            windows.setdefault(low, []).append([low, high, bits, certain, 0])
-
+        # each change is filed under the first cycle that sees it, the one after the edge that makes it
+        resets = set(cycle + 1 for cycle in core_cycles)
+        sets = {}
         for event in self.events:
             if event.fate == "lost":
                 continue
             bits = (IRQ_LINK if any(any(flags) for flags in event.flags()) else 0) | \
                 (IRQ_TIMING if event.timing_err else 0)
-            if bits:
-                last = self.build.last_cycle(event.start)
-                window(last - margin, last + margin, bits, event.fate == "F")
+            if not bits:
+                continue
+            last = self.build.last_cycle(event.start)
+            # a core reset from the slot start to the last word takes the event's bits with it
+            position = bisect.bisect_left(core_cycles, event.start)
+            if position < len(core_cycles) and core_cycles[position] <= last:
+                continue
+            sets[last + 1] = sets.get(last + 1, 0) | bits
+
+        # A commit that can take either of two boundaries leaves its bit open from the first and sets it at the
+        # second, unless a clear came between them.
+        opens = {}
         for first, last, commit in self.commit_ends:
-            window(first - margin, last + margin, IRQ_APPLIED if commit.good else IRQ_REJECTED, True)
-        for first, last, bits in self.irq_open:
-            window(first, last, bits, False)
+            bit = IRQ_APPLIED if commit.good else IRQ_REJECTED
+            if first == last:
+                sets[last] = sets.get(last, 0) | bit
+            else:
+                opens.setdefault(first, []).append([first, last, bit, 0])
+        for first, bit in self.irq_open:
+            opens.setdefault(first, []).append([first, None, bit, 0])
+        settles = set(w[1] for group in opens.values() for w in group if w[1] is not None)
 
-        # the core reset clears the register at the edge that ends each cycle it is high
-        resets = set(cycle + 1 for cycle in self.core_cycles)
-        points = set(windows) | set(self.irq_clears) | resets
-        for group in windows.values():
-            points.update(w[1] + 1 for w in group)
-        points = sorted(c for c in points if 0 <= c <= end)
-        if not points or points[0] != 0:
-            points.insert(0, 0)
-
+        points = resets | set(sets) | set(opens) | settles | set(self.irq_clears)
         value, unknown = 0, 0xF
-        active = []
-        for cycle in points:
+        waiting = []
+        self.irq_starts = [0]
+        self.irq_states = [(value, unknown)]
+        for cycle in sorted(c for c in points if 0 < c <= end):
             if cycle in resets:
-                value, unknown, active = 0, 0, []
+                value, unknown, waiting = 0, 0, []
                 self.irq_starts.append(cycle)
                 self.irq_states.append((value, unknown))
                 continue
 
-            # windows over, a sure set that no clear met is now known
-            still = []
-            for w in active:
-                low, high, bits, certain, spoiled = w
-                if high < cycle:
-                    done = bits & ~spoiled if certain else 0
-                    value |= done
-                    unknown &= ~done
-                else:
-                    still.append(w)
-            active = still
-
-            # a clear wins over a set at an earlier edge, not over one at the same edge
+            # a clear loses against a set made by the same edge
             clear = self.irq_clears.get(cycle, 0)
-            if clear:
-                value &= ~clear
-                unknown &= ~clear
-                for w in active:
-                    if w[0] < cycle:
-                        w[4] |= w[2] & clear
+            value &= ~clear
+            unknown &= ~clear
+            for w in waiting:
+                if w[0] < cycle:
+                    w[3] |= w[2] & clear
 
-            active.extend(windows.get(cycle, []))
-            for w in active:
-                open_bits = w[2] & ~(value & ~unknown)
-                unknown |= open_bits
-                value &= ~open_bits
+            for w in opens.get(cycle, []):
+                unknown |= w[2]
+                value &= ~w[2]
+                waiting.append(w)
+            still = []
+            for w in waiting:
+                if w[1] != cycle:
+                    still.append(w)
+                    continue
+                known = w[2] & ~w[3]
+                value = (value | known) & ~w[3]
+                unknown = (unknown & ~known) | w[3]
+            waiting = still
+
+            value |= sets.get(cycle, 0)
+            unknown &= ~sets.get(cycle, 0)
             self.irq_starts.append(cycle)
             self.irq_states.append((value, unknown))
 
@@ -1453,36 +1456,38 @@ class Model:
 
     def _irq_status(self, cycle):
         value, unknown = self._irq_at(cycle)
-        return None if unknown else value
+        if unknown:
+            raise ModelAmbiguity("IRQ_STATUS read in cycle %d: bits %x wait on the boundary a commit takes" %
+                                 (cycle, unknown))
+        return value
 
     def irq_pin(self):
-        """Cycle ranges [first, last] with the level that irq must hold, away from any change."""
-        margin = READ_MARGIN
+        """Cycle ranges [first, last] with the level of irq, back to back from the first known cycle to the end."""
         end = self.stim.end
         mask_cycles = [c for c, _ in self.mask_changes]
-        changes = sorted(set(self.irq_starts) | set(mask_cycles))
+        changes = sorted(c for c in set(self.irq_starts) | set(mask_cycles) if c <= end)
         levels = []
         for cycle in changes:
-            if cycle > end:
-                break
             value, unknown = self._irq_at(cycle)
             position = bisect.bisect_right(mask_cycles, cycle) - 1
             if position < 0:
                 level = 0 if value | unknown == 0 else None
-            elif value & self.mask_changes[position][1]:
-                level = 1
-            elif (value | unknown) & self.mask_changes[position][1]:
+            elif unknown & self.mask_changes[position][1]:
                 level = None
             else:
-                level = 0
+                level = int(bool(value & self.mask_changes[position][1]))
             if levels and levels[-1][1] == level:
                 continue
             levels.append((cycle, level))
         ranges = []
         for index, (first, level) in enumerate(levels):
             last = levels[index + 1][0] - 1 if index + 1 < len(levels) else end
-            if level is not None and first + margin <= last - margin:
-                ranges.append((first + margin, last - margin, level))
+            if level is None:
+                if ranges:
+                    raise ModelAmbiguity("irq in cycles %d to %d waits on the boundary a commit takes" %
+                                         (first, last))
+                continue
+            ranges.append((first, last, level))
         return ranges
 
     def _finish_reads(self):

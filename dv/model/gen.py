@@ -741,6 +741,26 @@ def commit_races(sc):
     cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x4, strb=0x1).cycle + 2
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 20
 
+    # A clear in the cycle that sets a bit loses to the set. A clear one cycle later wins, so irq is high for
+    # that one cycle.
+    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x7).cycle + 2
+    k = sc.slot_of(cycle) + 2
+    for late in (0, 1):
+        sc.put(sc.slot_start(k) + 65, 4, 0, sc.random_obj())
+        last = sc.build.last_cycle(sc.slot_start(k))
+        sc.write(last - 1 + late, m.REG_IRQ_STATUS, m.IRQ_LINK, strb=0x1, exact=True)
+        sc.read(last + 2, m.REG_IRQ_STATUS, exact=True)
+        cycle = sc.write(last + 20, m.REG_IRQ_STATUS, m.IRQ_LINK, strb=0x1).cycle + 2
+        k += 3
+    for good in (True, False):
+        bit = m.IRQ_APPLIED if good else m.IRQ_REJECTED
+        for late in (0, 1):
+            boundary = sc.boundary_after(cycle + 900)
+            sc.commit(boundary - 720, [(1, r.randint(100, 900))], good)
+            sc.write(boundary - 2 + late, m.REG_IRQ_STATUS, bit, strb=0x1, exact=True)
+            sc.read(boundary + 2, m.REG_IRQ_STATUS, exact=True)
+            cycle = sc.write(boundary + 20, m.REG_IRQ_STATUS, bit, strb=0x1).cycle + 2
+
     # region 0 reaching down to eta -512
     n = sc.build.n_regions
     c = sc.commit(cycle + 100, [(16, (-512 & 0x3FF) | (255 << 16)), (17, (1024 // n - 1) << 16)])

@@ -301,43 +301,66 @@ class Interrupts(unittest.TestCase):
         model.run()
         return model
 
+    def commit(self, cycle, good):
+        # orbit boundaries at 797, 1589 and 2381
+        crc = m.words_crc(m.default_words(6))
+        self.stim.write(cycle - 2, m.REG_EXPECTED_CRC, crc if good else crc ^ 1)
+        self.stim.write(cycle, m.REG_CTRL, 1)
+
     def test_link_bit_set_and_cleared(self):
         stim, last = self.stim, self.last
         stim.write(20, m.REG_IRQ_MASK, 0x4)
-        before = stim.read(last - 20, m.REG_IRQ_STATUS)
-        near = stim.read(last, m.REG_IRQ_STATUS)
-        after = stim.read(last + 10, m.REG_IRQ_STATUS)
+        in_set_cycle = stim.read(last - 1, m.REG_IRQ_STATUS)
+        after = stim.read(last + 1, m.REG_IRQ_STATUS)
         stim.write(last + 20, m.REG_IRQ_STATUS, 0x4, strb=0x2)
         kept = stim.read(last + 22, m.REG_IRQ_STATUS)
         stim.write(last + 24, m.REG_IRQ_STATUS, 0x4, strb=0x1)
         cleared = stim.read(last + 26, m.REG_IRQ_STATUS)
         model = self.run_model()
-        self.assertEqual([op.data for op in (before, near, after, kept, cleared)], [0, None, 0x4, 0x4, 0])
-        ranges = model.irq_pin()
-        self.assertIn((4, last - 7, 0), ranges)
-        self.assertIn((last + 7, last + 22, 1), ranges)
+        self.assertEqual([op.data for op in (in_set_cycle, after, kept, cleared)], [0, 0x4, 0x4, 0])
+        self.assertEqual(model.irq_pin()[:3], [(1, last, 0), (last + 1, last + 25, 1), (last + 26, last + 66, 0)])
 
     def test_masked_bit_keeps_pin_low(self):
         self.stim.write(20, m.REG_IRQ_MASK, 0xB)
-        self.assertEqual(self.run_model().irq_pin(), [(4, 697, 0)])
+        self.assertEqual(self.run_model().irq_pin(), [(1, 700, 0)])
 
-    def test_clear_meeting_a_set(self):
+    def test_clear_in_the_set_cycle(self):
         stim, last = self.stim, self.last
+        stim.write(20, m.REG_IRQ_MASK, 0x4)
         stim.write(last - 1, m.REG_IRQ_STATUS, 0x4, strb=0x1)
-        open_read = stim.read(last + 20, m.REG_IRQ_STATUS)
-        next_set = stim.read(last + 76, m.REG_IRQ_STATUS)
-        self.run_model()
-        self.assertEqual((open_read.data, next_set.data), (None, 0x4))
+        kept = stim.read(last + 2, m.REG_IRQ_STATUS)
+        stim.write(last + 10, m.REG_IRQ_STATUS, 0x4, strb=0x1)
+        stim.write(last + 66, m.REG_IRQ_STATUS, 0x4, strb=0x1)
+        cleared = stim.read(last + 68, m.REG_IRQ_STATUS)
+        model = self.run_model()
+        self.assertEqual((kept.data, cleared.data), (0x4, 0))
+        self.assertEqual(model.irq_pin()[:5], [(1, last, 0), (last + 1, last + 11, 1), (last + 12, last + 66, 0),
+                                               (last + 67, last + 67, 1), (last + 68, last + 132, 0)])
 
     def test_core_reset_clears(self):
         stim, last = self.stim, self.last
         stim.reset(last + 30, 1, 0)
         stim.reset(last + 35, 0, 0)
         set_read = stim.read(last + 20, m.REG_IRQ_STATUS)
-        in_reset = stim.read(last + 31, m.REG_IRQ_STATUS)
+        in_reset = stim.read(last + 30, m.REG_IRQ_STATUS)
         after = stim.read(last + 50, m.REG_IRQ_STATUS)
         self.run_model()
         self.assertEqual((set_read.data, in_reset.data, after.data), (0x4, 0, 0))
+
+    def test_core_reset_after_a_set(self):
+        # the bit set by the event's last word is seen for one cycle, in the first reset cycle
+        stim, last = self.stim, self.last
+        stim.write(20, m.REG_IRQ_MASK, 0x4)
+        stim.reset(last + 1, 1, 0)
+        stim.reset(last + 3, 0, 0)
+        self.assertEqual(self.run_model().irq_pin(), [(1, last, 0), (last + 1, last + 1, 1), (last + 2, 700, 0)])
+
+    def test_core_reset_in_the_set_cycle(self):
+        stim, last = self.stim, self.last
+        stim.write(20, m.REG_IRQ_MASK, 0x4)
+        stim.reset(last, 1, 0)
+        stim.reset(last + 3, 0, 0)
+        self.assertEqual(self.run_model().irq_pin(), [(1, 700, 0)])
 
     def test_apb_reset_keeps_status(self):
         stim, last = self.stim, self.last
@@ -348,7 +371,51 @@ class Interrupts(unittest.TestCase):
         mask = stim.read(last + 52, m.REG_IRQ_MASK)
         model = self.run_model()
         self.assertEqual((after.data, mask.data), (0x4, 0))
-        self.assertIn((last + 34, 697, 0), model.irq_pin())
+        self.assertEqual(model.irq_pin()[-1], (last + 31, 700, 0))
+
+    def test_commit_bits_at_the_boundary(self):
+        stim = self.stim
+        stim.end = 2500
+        stim.write(20, m.REG_IRQ_MASK, 0x3)
+        self.commit(800, True)
+        stim.write(1587, m.REG_IRQ_STATUS, 0x1, strb=0x1)
+        applied = stim.read(1590, m.REG_IRQ_STATUS)
+        stim.write(1600, m.REG_IRQ_STATUS, 0x1, strb=0x1)
+        self.commit(1700, False)
+        stim.write(2380, m.REG_IRQ_STATUS, 0x2, strb=0x1)
+        rejected = stim.read(2383, m.REG_IRQ_STATUS)
+        model = self.run_model()
+        self.assertEqual((applied.data & 0x3, rejected.data & 0x3), (0x1, 0))
+        self.assertEqual(model.irq_pin(), [(1, 1588, 0), (1589, 1601, 1), (1602, 2380, 0), (2381, 2381, 1),
+                                           (2382, 2500, 0)])
+
+    def test_open_boundary_is_refused(self):
+        stim = self.stim
+        stim.end = 2500
+        self.commit(1200, True)
+        read = stim.read(1700, m.REG_IRQ_STATUS)
+        with self.assertRaises(m.ModelAmbiguity):
+            self.run_model()
+        # the second boundary settles the bit, a masked open bit leaves the pin known, an unmasked one does not
+        stim.apb.remove(read)
+        settled = stim.read(2381, m.REG_IRQ_STATUS)
+        self.assertEqual(self.run_model().irq_pin(), [(1, 2500, 0)])
+        self.assertEqual(settled.data & 0x1, 0x1)
+        stim.write(20, m.REG_IRQ_MASK, 0x1)
+        with self.assertRaises(m.ModelAmbiguity):
+            self.run_model().irq_pin()
+
+
+    def test_clear_between_open_boundaries(self):
+        stim = self.stim
+        stim.end = 2500
+        self.commit(1200, True)
+        stim.write(1700, m.REG_IRQ_STATUS, 0x1, strb=0x1)
+        cleared = stim.read(1702, m.REG_IRQ_STATUS)
+        stim.read(2400, m.REG_IRQ_STATUS)
+        with self.assertRaises(m.ModelAmbiguity):
+            self.run_model()
+        self.assertEqual(cleared.data & 0x1, 0)
 
 
 class Identity(unittest.TestCase):

@@ -42,7 +42,7 @@ module dpf_scoreboard
   int spacing_max = -1;
   int handled;
 
-  // Expected irq levels, in cycle order
+  // Expected irq levels, back to back from cycle 1 to END
   typedef struct {
     int first;
     int last;
@@ -53,6 +53,7 @@ module dpf_scoreboard
   int irq_index = 0;
   int irq_checked = 0;
   int irq_wrong = 0;
+  int irq_end = -1;
   bit irq_failing = 1'b0;
 
   bit have_previous = 1'b0;
@@ -126,7 +127,10 @@ module dpf_scoreboard
       if (tokens.size() != 4) return "I line needs first cycle, last cycle and level";
       for (int i = 0; i < 3; i++) if (!parse_dec(tokens[i+1], number[i])) return $sformatf("bad number '%s'", tokens[i+1]);
       if (number[0] < 0 || number[1] < number[0] || !(number[2] inside {0, 1})) return "I line out of range";
-      if (irq_ranges.size() > 0 && number[0] <= longint'(irq_ranges[$].last)) return "I lines overlap or go back";
+      if (irq_ranges.size() == 0 && number[0] != 1) return "the first I line must start in cycle 1";
+      if (irq_ranges.size() > 0 && number[0] != longint'(irq_ranges[$].last) + 1)
+        return $sformatf("I line starts in cycle %0d, the one before ends in cycle %0d", number[0],
+                         irq_ranges[$].last);
       span.first = int'(number[0]);
       span.last = int'(number[1]);
       span.level = number[2] == 1;
@@ -165,6 +169,9 @@ module dpf_scoreboard
     end
     $fclose(fd);
     if (expected_events < 0) file_fatal(path, line, "no E line");
+    if (irq_ranges.size() == 0 || irq_ranges[$].last != end_cycle)
+      file_fatal(path, line, $sformatf("I lines must cover every cycle from 1 to END (%0d)", end_cycle));
+    irq_end = end_cycle;
 
     foreach (lines_of_slot[slot_start]) begin
       if (!optional_slot.exists(slot_start) && slot_start + DEADLINE + offset > end_cycle)
@@ -297,15 +304,13 @@ module dpf_scoreboard
              deadline_latency_min, deadline_latency_max, input_latency_max);
     $display("scoreboard: frame spacing %0d to %0d cycles", spacing_min, spacing_max);
     $display("scoreboard: irq checked in %0d cycles, wrong in %0d", irq_checked, irq_wrong);
+    if (irq_checked != irq_end) report($sformatf("irq checked in %0d cycles of %0d", irq_checked, irq_end));
   endfunction
 
-  // One report per run of wrong cycles
+  // Every cycle from 1 to END, one report per run of wrong cycles
   function automatic void check_irq();
-    while (irq_index < irq_ranges.size() && irq_ranges[irq_index].last < cycle) irq_index++;
-    if (irq_index >= irq_ranges.size() || irq_ranges[irq_index].first > cycle) begin
-      irq_failing = 1'b0;
-      return;
-    end
+    if (cycle < 1 || cycle > irq_end) return;
+    while (irq_ranges[irq_index].last < cycle) irq_index++;
     irq_checked++;
     if (irq === irq_ranges[irq_index].level) begin
       irq_failing = 1'b0;

@@ -8,6 +8,7 @@ package dpf_tb_pkg;
   localparam int FRAME_WORDS = 66;
   localparam int MAX_LATENCY = 360;
   localparam int WATCHDOG_CYCLES = 2000;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h020;
 
   // Last output word from the deadline
   function automatic int out_offset(input int n_regions);

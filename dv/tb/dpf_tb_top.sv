@@ -223,6 +223,7 @@ module dpf_tb_top
         check_data = !(tokens[3] inside {"x", "X"});
         hex[1] = '0;
         if (check_data && !parse_hex(tokens[3], 32, hex[1])) return "RD data must be 32-bit hex or x";
+        if (!check_data && hex[0][11:0] == REG_IRQ_STATUS) return "an IRQ_STATUS read needs its expected data";
         return u_apb.add(last_cycle, line, 1'b0, hex[0][11:0], hex[1][31:0], 4'h0, check_data, number[1] == 1);
       end
     endcase
