@@ -413,6 +413,31 @@ class Timeline(unittest.TestCase):
         rises = [first for first, _, level in pin if level == 1]
         self.assertEqual(rises[0], boundary)
 
+    def test_clear_meets_set_and_apb_reset_aborts(self):
+        sc = scenario()
+        sc.write(30, m.REG_IRQ_MASK, 0x4)
+        for k in range(6):
+            for link in range(5):
+                sc.send(k, link, [], 0x60 + k)
+        # link 5 silent, so every event sets bit 2 at its header cycle
+        first_header = sc.slot_start(0) + 199
+        sc.write(first_header, m.REG_IRQ_STATUS, 0x4, exact=True)
+        sc.write(sc.slot_start(1) + 200, m.REG_IRQ_STATUS, 0x4, exact=True)
+        after = sc.read(sc.slot_start(1) + 202, m.REG_IRQ_STATUS, exact=True)
+        at = sc.commit(sc.slot_start(1) + 210, [(m.W_Z0_MAX, 100)])
+        sc.reset(at + 100, 0, 1, length=3)
+        sc.finish()
+        model = run_model(sc)
+        self.assertEqual(after.data, 0)
+        pin = model.irq_pin()
+        self.assertIn((first_header + 1, sc.slot_start(1) + 200, 1), pin)
+        self.assertTrue(any(first == sc.slot_start(1) + 201 and level == 0 for first, _, level in pin))
+        self.assertTrue(all(e.epoch == 0 for e in model.events))
+        self.assertEqual(model.decisions, [])
+        # the APB reset clears IRQ_MASK, so irq stays low after it
+        self.assertEqual(pin[-1][2], 0)
+        self.assertLessEqual(pin[-1][0], at + 101)
+
     def test_core_reset_loses_events_in_flight(self):
         sc = scenario()
         for k in range(8):

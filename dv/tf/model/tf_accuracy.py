@@ -96,6 +96,8 @@ def main():
     cfg = m.decode(m.software_words(build.n_qpt, build.n_phi))
     total, good, worst = accuracy(build, cfg, args.seed, args.events, hard=4, pileup=20, noise=4)
     counted, found, twice, outcomes = efficiency(build, cfg, args.seed + 1000, args.singles)
+    reset_cfg = m.decode(m.default_words(build.n_qpt))
+    reset_counted, reset_found, reset_twice, _ = efficiency(build, reset_cfg, args.seed + 1000, args.singles // 4)
 
     rows = []
     for field in FIELDS:
@@ -115,10 +117,14 @@ def main():
                  "fits: %d kept, %d rejected, %d duplicates" % (outcomes["kept"], outcomes["rejected"],
                                                                outcomes["duplicate"])))
 
+    rows.append(("efficiency, reset windows", "%.4f" % (reset_found / reset_counted), "-", True,
+                 "output twice %.4f, %d single tracks" % (reset_twice / reset_counted, reset_counted)))
+
     print("Track finder accuracy, N_QPT %d, N_PHI %d, software configuration" % (build.n_qpt, build.n_phi))
     print("%-28s %8s %8s %5s  %s" % ("measure", "value", "target", "met", "notes"))
     for name, value, target, met, note in rows:
-        print("%-28s %8s %8s %5s  %s" % (name, value, target, "yes" if met else "NO", note))
+        shown = "-" if target == "-" else "yes" if met else "NO"
+        print("%-28s %8s %8s %5s  %s" % (name, value, target, shown, note))
     print("%.1f s" % (time.time() - started))
     return 0 if all(row[3] for row in rows) else 1
 

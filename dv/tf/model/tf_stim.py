@@ -219,6 +219,8 @@ class Scenario:
         self.stim.reset(cycle, core, apb)
         self.stim.reset(cycle + length, 0, 0)
         self.last_activity = max(self.last_activity, cycle + length)
+        if apb:
+            self.apb_cycles.update(range(cycle, cycle + length))
 
     def timing(self, cycle):
         """Restart the timing source at cycle; later slots follow lock(cycle)."""
