@@ -31,14 +31,26 @@ CONTROL_WORDS = re.compile(
     r"valid|state|phase|count|cnt|start|last|first|pending|lock|flag|ready|slot|open|learn|select|bank|"
     r"epoch|abort|flip|inflight|in_flight|done|busy|error|err\b|drop|stray|reject|accept|close")
 
-UNITS = {
-    "ingress": ["dpf_timing", "dpf_link_rx", "dpf_event_builder", "dpf_deskew_fifo"],
-    "regionizer": ["dpf_regionizer", "dpf_region_sorter", "dpf_region_route", "dpf_vertex"],
-    "linker": ["dpf_linker"],
-    "puppi": ["dpf_puppi"],
-    "sorter": ["dpf_sorter", "dpf_sort", "dpf_output"],
-    "config": ["dpf_config", "dpf_apb_regs", "dpf_commit_engine", "dpf_crc32"],
+# Units of each block by file name prefix. The shared units belong to Dahlia-PF's table.
+BLOCKS = {
+    "dpf": {
+        "ingress": ["dpf_timing", "dpf_link_rx", "dpf_event_builder", "dpf_deskew_fifo"],
+        "regionizer": ["dpf_regionizer", "dpf_region_sorter", "dpf_region_route", "dpf_vertex"],
+        "linker": ["dpf_linker"],
+        "puppi": ["dpf_puppi"],
+        "sorter": ["dpf_sorter", "dpf_sort", "dpf_output"],
+        "config": ["dpf_config", "dpf_apb_regs", "dpf_commit_engine", "dpf_crc32"],
+    },
+    "tf": {
+        "hough": ["dpf_tf_stub_store", "dpf_tf_hough", "dpf_tf_front"],
+        "readout": ["dpf_tf_readout"],
+        "fitter": ["dpf_tf_fit"],
+        "formatter": ["dpf_tf_format"],
+        "output": ["dpf_tf_output", "dpf_tf_status", "dpf_ram_1r1w"],
+        "config": ["dpf_tf_config"],
+    },
 }
+UNITS = BLOCKS["dpf"]
 
 
 def unit_of(path):
@@ -104,8 +116,13 @@ def main():
     parser.add_argument("--table", default="mutants/table.csv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="dahlia-pf-mutants")
-    parser.add_argument("--units", default=",".join(UNITS))
+    parser.add_argument("--block", default="dpf", choices=sorted(BLOCKS))
+    parser.add_argument("--units", default=None)
     args = parser.parse_args()
+    global UNITS
+    UNITS = BLOCKS[args.block]
+    if args.units is None:
+        args.units = ",".join(UNITS)
 
     files = sorted(os.path.join("rtl", f) for f in os.listdir("rtl") if f.endswith(".sv") and unit_of(f))
     wanted = args.units.split(",")
