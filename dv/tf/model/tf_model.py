@@ -359,36 +359,46 @@ def hough(cfg, n_qpt, n_phi, stubs_per_layer):
 
     cfg is a decoded bank (decode), stubs_per_layer six lists of (id, r, phi, z, bend) in ID order.
     """
-    cells = [[[[0, 0, 0] for _ in range(N_LAYERS)] for _ in range(n_phi)] for _ in range(n_qpt)]
+    filled = {}
     overflow = 0
     for layer in range(N_LAYERS):
         for stub in stubs_per_layer[layer]:
             stub = Stub(*stub)
             for c, rows in stub_rows(cfg, n_qpt, n_phi, layer, stub).items():
                 for w in rows:
-                    cell = cells[c][w][layer]
-                    if cell[0] == 0:
-                        cell[0], cell[1] = 1, stub.id
-                    elif cell[0] == 1:
-                        cell[0], cell[2] = 2, stub.id
+                    cell = filled.get((c, w))
+                    if cell is None:
+                        cell = filled[(c, w)] = [[0, 0, 0] for _ in range(N_LAYERS)]
+                    entry = cell[layer]
+                    if entry[0] == 0:
+                        entry[0], entry[1] = 1, stub.id
+                    elif entry[0] == 1:
+                        entry[0], entry[2] = 2, stub.id
                     else:
-                        cell[0] = 3
+                        entry[0] = 3
                         overflow += 1
+
+    empty = ((0, 0, 0),) * N_LAYERS
+    cells = [[empty] * n_phi for _ in range(n_qpt)]
+    for (c, w), cell in filled.items():
+        cells[c][w] = tuple(tuple(entry) for entry in cell)
 
     need = min_layers_of(cfg)
     half = n_qpt // 2
     lanes = []
-    for columns in (range(half - 1, -1, -1), range(half, n_qpt)):
+    for lane in range(N_LANES):
         found = []
-        for c in columns:
-            for w in range(n_phi):
-                layers = cells[c][w]
-                if sum(1 for h, _, _ in layers if h) >= need:
-                    found.append(Candidate(c, w, tuple(h for h, _, _ in layers),
-                                           tuple((id0, id1) for _, id0, id1 in layers)))
+        for (c, w) in filled:
+            if (c >= half) != bool(lane):
+                continue
+            layers = cells[c][w]
+            if sum(1 for h, _, _ in layers if h) >= need:
+                found.append(Candidate(c, w, tuple(h for h, _, _ in layers),
+                                       tuple((id0, id1) for _, id0, id1 in layers)))
+        # outward from q/pT = 0, then by row
+        found.sort(key=lambda cand: (abs(2 * cand.column - n_qpt + 1), cand.row))
         lanes.append(Lane(found, len(found), max(0, len(found) - LANE_TRACKS)))
-    frozen = [[[tuple(cell) for cell in column_row] for column_row in column] for column in cells]
-    return HoughResult(frozen, overflow, lanes)
+    return HoughResult(cells, overflow, lanes)
 
 
 # Fit
