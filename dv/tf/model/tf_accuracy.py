@@ -85,8 +85,8 @@ def efficiency(build, cfg, seed, events):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--events", type=int, default=300, help="mixed events for the fit accuracy")
-    parser.add_argument("--singles", type=int, default=4000, help="single-track events for the efficiency")
+    parser.add_argument("--events", type=int, default=600, help="mixed events for the fit accuracy")
+    parser.add_argument("--singles", type=int, default=10000, help="single-track events for the efficiency")
     parser.add_argument("--n-qpt", type=int, default=16)
     parser.add_argument("--n-phi", type=int, default=32)
     args = parser.parse_args()
