@@ -206,17 +206,18 @@ For every kept stub (layer l, r, phi, z, bend) the array is filled as follows.
    q_e = (phi << 4) + (e - HALF) x u + 131072          for every edge e = 0 to N_QPT
    w_e = q_e >> (4 + log2 RS)
 
-g is the bending term K (r - r_T) in 1/16 phi counts per x unit (2^-16 GeV^-1), u the phi shift in 1/16 phi counts
-from one column edge to the next, and w_e the row of the track line at column edge e (it may be negative or at least
+g is the bending term K (r - r_T) with 12 fraction bits, in 1/16 phi counts per x unit (an x unit is 2^-16
+GeV^-1), so g / 4096 is the shift in 1/16 phi counts for one x unit. u is the phi shift in 1/16 phi counts from one
+column edge to the next, and w_e the row of the track line at column edge e (it may be negative or at least
 ``N_PHI``).
 
 Column c takes the stub when window[l][bend + 8].first <= c <= window[l][bend + 8].last. It then fills row lo =
 min(w_c, w_c+1) and, when max(w_c, w_c+1) > lo, row lo + 1. A row outside 0 to ``N_PHI`` - 1 is not filled. A row
 edge belongs to the row above it, and both edges of a column are used, so a stub whose line passes exactly through a
 column edge is filled in both columns that meet there. Rows past lo + 1 are never filled. This loses nothing as long
-as |u| <= 16 ``RS``, which the default configuration meets for the default build (|u| reaches 7,926 for r = 1080 mm
-against 16 ``RS`` = 8,192). Builds with 64 rows and 8 columns exceed it for the outer layers, and their stubs then
-fill two rows at most in each column.
+as |u| <= 16 ``RS``. With the default configuration |u| reaches 3,963 at r = 1080 mm in the default build and
+7,926 at 8 columns, so every build meets it except 8 columns with 64 rows (16 ``RS`` = 4,096), where stubs of the
+outer layers fill two rows at most in each column.
 
 Cells
 ~~~~~
@@ -524,6 +525,14 @@ Commit
 The commit follows the Dahlia-PF interface specification (Commit) with these changes. The copy runs over words 0 to
 511, and the CRC covers the 2,048 bytes of those words as read back, each word least significant byte first. An event
 is in flight from its slot start S to its header cycle S + 199, so at most four events are in flight.
+
+The phases have exact cycles. A COMMIT accepted in cycle t starts the drain in cycle t + 1. The in-flight count of a
+bank rises in the cycle after the slot start of an event that takes it and falls in the cycle after the event's header
+cycle. The drain ends in the first cycle c >= t + 1 in which the count of the inactive bank is 0, and the words are
+copied in cycles c + 1 to c + 512. The decision falls in the first cycle at or after c + 512 that is the cycle before
+the slot start of an orbit boundary (S - 1), and STATUS shows the orbit wait from the cycle after the copy to that
+cycle. LAST_CRC takes the CRC of the copy in the cycle after its last word, so a commit aborted in its orbit wait
+leaves LAST_CRC changed, and one aborted in the drain or the copy does not.
 
 Registers
 ---------
