@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
-# Self-checking tests in one job pool: run_tests.sh BUILD [GROUP...], groups unit, top, regs, model-test and weight
+# Self-checking tests in one job pool: run_tests.sh BUILD [GROUP...], groups unit, top, regs, model-test, weight and tf
 set -euo pipefail
 cd "$(dirname "$0")/.."
 build=$(realpath -m "${1:-build}")
 shift $(($# > 0 ? 1 : 0))
-groups=" ${*:-unit top regs model-test weight} "
+groups=" ${*:-unit top regs model-test weight tf} "
 
 # Unit benches: bench regions tracks
 units=(
@@ -25,9 +25,18 @@ mapfile -t tops < <(grep -v -e '^#' -e '^[[:space:]]*$' dv/top_tests.txt)
   exit 1
 }
 
+# Track finder tests: scenario n_qpt n_phi n_stubs
+mapfile -t tf_tops < <(grep -v -e '^#' -e '^[[:space:]]*$' dv/tf/tf_tests.txt)
+[ ${#tf_tops[@]} -gt 0 ] || {
+  echo "no tests in dv/tf/tf_tests.txt" >&2
+  exit 1
+}
+
 # Sizes, most scenarios first
 mapfile -t sizes < <(printf '%s\n' "${tops[@]}" | awk '{ print $2, $3 }' | sort | uniq -c | sort -k1,1nr -s |
   awk '{ print $2, $3 }')
+mapfile -t tf_sizes < <(printf '%s\n' "${tf_tops[@]}" | awk '{ print $2, $3, $4 }' | sort | uniq -c |
+  sort -k1,1nr -s | awk '{ print $2, $3, $4 }')
 
 # Top-level builds, each followed by its scenarios, then the units. The pool starts the first job that is
 # ready, so the scenarios of a finished build go ahead of the jobs listed after them.
@@ -43,6 +52,21 @@ job_list() {
           echo "${name}_r${regions}_t${tracks} $build dv/run_top.sh $regions $tracks $name"
       done
     done
+  fi
+  if [[ $groups == *" tf "* ]]; then
+    for size in "${tf_sizes[@]}"; do
+      read -r n_qpt n_phi n_stubs <<<"$size"
+      tag=q${n_qpt}_p${n_phi}_s${n_stubs}
+      echo "tf_build_$tag - dv/tf/run_tf.sh $n_qpt $n_phi $n_stubs"
+      for test in "${tf_tops[@]}"; do
+        read -r name test_qpt test_phi test_stubs <<<"$test"
+        [ "$test_qpt $test_phi $test_stubs" != "$size" ] ||
+          echo "tf_${name}_$tag tf_build_$tag dv/tf/run_tf.sh $n_qpt $n_phi $n_stubs $name"
+      done
+    done
+    echo "tf_chain - dv/tf/chain/run_chain.sh"
+    echo "tf_model_test - python3 -m unittest discover -s dv/tf/model"
+    echo "tf_accuracy - python3 dv/tf/model/tf_accuracy.py"
   fi
   if [[ $groups == *" unit "* ]]; then
     for unit in "${units[@]}"; do

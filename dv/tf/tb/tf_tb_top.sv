@@ -1,0 +1,182 @@
+// Track finder top-level testbench
+module tf_tb_top
+  import dpf_tb_pkg::file_fatal;
+  import tf_tb_pkg::*;
+#(
+    parameter int unsigned N_QPT = 16,
+    parameter int unsigned N_PHI = 32,
+    parameter int unsigned N_STUBS = 64,
+    parameter int unsigned ORBIT_BX = 72
+);
+
+  logic clk;
+  int cycle;
+
+  logic rst_core;
+  logic rst_apb;
+  logic bx_marker;
+  logic orbit_marker;
+  logic [N_LINKS-1:0] link_valid;
+  logic [N_LINKS-1:0] link_eoe;
+  logic [N_LINKS-1:0][63:0] link_data;
+  logic [N_OUT-1:0] out_valid;
+  logic [N_OUT-1:0] out_eoe;
+  logic [N_OUT-1:0][63:0] out_data;
+  logic status_valid;
+  logic [STATUS_W-1:0] status;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [ADDR_W-1:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  string stim_path;
+  string exp_path;
+  int end_cycle = -1;
+  int errors = 0;
+
+  // Clock and cycle count
+  initial begin
+    cycle = 0;
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Design
+  dpf_tf_top #(
+      .N_QPT(N_QPT),
+      .N_PHI(N_PHI),
+      .N_STUBS(N_STUBS),
+      .ORBIT_BX(ORBIT_BX)
+  ) u_dut (
+      .clk(clk),
+      .rst_core(rst_core),
+      .rst_apb(rst_apb),
+      .bx_marker(bx_marker),
+      .orbit_marker(orbit_marker),
+      .link_valid(link_valid),
+      .link_eoe(link_eoe),
+      .link_data(link_data),
+      .out_valid(out_valid),
+      .out_eoe(out_eoe),
+      .out_data(out_data),
+      .status_valid(status_valid),
+      .status(status),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // Stimulus
+  tf_player #(
+      .N_LINKS(N_LINKS),
+      .ADDR_W(ADDR_W),
+      .ORBIT_BX(ORBIT_BX)
+  ) u_player (
+      .clk(clk),
+      .cycle(cycle),
+      .rst_core(rst_core),
+      .rst_apb(rst_apb),
+      .bx_marker(bx_marker),
+      .orbit_marker(orbit_marker),
+      .link_valid(link_valid),
+      .link_eoe(link_eoe),
+      .link_data(link_data),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  // Checking
+  tf_monitor u_monitor (
+      .clk(clk),
+      .cycle(cycle),
+      .rst_core(rst_core),
+      .out_valid(out_valid),
+      .out_eoe(out_eoe),
+      .out_data(out_data),
+      .status_valid(status_valid),
+      .status(status),
+      .irq(irq)
+  );
+
+  tf_scoreboard u_scoreboard (
+      .clk(clk),
+      .cycle(cycle),
+      .rst_core(rst_core),
+      .out_valid(out_valid),
+      .out_eoe(out_eoe),
+      .out_data(out_data),
+      .status_valid(status_valid),
+      .status(status),
+      .irq(irq)
+  );
+
+  function automatic int total_errors();
+    return errors + u_player.u_apb.errors + u_monitor.errors + u_scoreboard.errors;
+  endfunction
+
+  function automatic int total_passed();
+    return u_scoreboard.passed + u_player.u_apb.passed;
+  endfunction
+
+  // Player: inputs of cycle c change one time unit after the rising edge that starts it
+  initial begin
+    if (!$value$plusargs("stim=%s", stim_path)) file_fatal("+stim", 0, "plusarg missing");
+    if (!$value$plusargs("exp=%s", exp_path)) file_fatal("+exp", 0, "plusarg missing");
+    if ($bits(status) != STATUS_W) file_fatal("dpf_tf_top", 0, "status port width");
+    u_player.load(stim_path);
+    u_player.require("N_QPT", longint'(N_QPT));
+    u_player.require("N_PHI", longint'(N_PHI));
+    u_player.require("N_STUBS", longint'(N_STUBS));
+    end_cycle = u_player.end_cycle;
+    u_scoreboard.load(exp_path, end_cycle);
+    $display("testbench: %s, %0d expected events, %0d APB accesses, %0d cycles", stim_path,
+             u_scoreboard.expected_events, u_player.u_apb.accesses.size(), end_cycle + 1);
+
+    u_player.run();
+
+    u_scoreboard.final_check();
+    if (u_monitor.cut > 0) $display("monitor: %0d frames cut by core reset", u_monitor.cut);
+    if (u_scoreboard.statuses.num() == 0 && u_player.u_apb.checks == 0) begin
+      errors++;
+      $display("ERROR: the test checked no event and no APB access");
+    end
+    $display("%0d passed, %0d failed", total_passed(), total_errors());
+    if (total_errors() != 0) $fatal(1, "test failed");
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (end_cycle >= 0 && cycle >= end_cycle + WATCHDOG_CYCLES) begin
+      $display("ERROR cycle %0d: watchdog, END (%0d) passed by %0d cycles", cycle, end_cycle, WATCHDOG_CYCLES);
+      $display("%0d passed, %0d failed", total_passed(), total_errors() + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+endmodule
