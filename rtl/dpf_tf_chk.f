@@ -1,0 +1,6 @@
+// Track finder bound checker modules
+rtl/chk/dpf_timing_chk.sv
+rtl/chk/dpf_tf_config_chk.sv
+rtl/chk/dpf_tf_fit_chk.sv
+rtl/chk/dpf_tf_output_chk.sv
+rtl/chk/dpf_tf_status_chk.sv

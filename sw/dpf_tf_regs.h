@@ -1,0 +1,139 @@
+/* Track finder register map and configuration word layout */
+#ifndef DPF_TF_REGS_H
+#define DPF_TF_REGS_H
+
+/* Register offsets (bytes) */
+#define DPF_TF_REG_ID 0x000u
+#define DPF_TF_REG_BUILD0 0x004u
+#define DPF_TF_REG_BUILD1 0x008u
+#define DPF_TF_REG_CTRL 0x00Cu
+#define DPF_TF_REG_STATUS 0x010u
+#define DPF_TF_REG_EXPECTED_CRC 0x014u
+#define DPF_TF_REG_LAST_CRC 0x018u
+#define DPF_TF_REG_IRQ_STATUS 0x020u
+#define DPF_TF_REG_IRQ_MASK 0x024u
+#define DPF_TF_REG_CNT_EVENTS 0x040u
+#define DPF_TF_REG_CNT_DROPPED 0x044u
+#define DPF_TF_REG_CNT_OVERFLOW 0x048u
+#define DPF_TF_REG_CNT_CANDIDATES 0x04Cu
+#define DPF_TF_REG_CNT_TRUNCATED 0x050u
+#define DPF_TF_REG_CNT_REJECTED 0x054u
+#define DPF_TF_REG_CNT_DUPLICATES 0x058u
+#define DPF_TF_REG_CNT_TRACKS 0x05Cu
+#define DPF_TF_REG_CNT_TIMING 0x060u
+#define DPF_TF_REG_CNT_APPLIED 0x064u
+#define DPF_TF_REG_CNT_COMMITS_REJECTED 0x068u
+#define DPF_TF_REG_CNT_LINK_BASE 0x06Cu
+#define DPF_TF_REG_CNT_LINK(l) (DPF_TF_REG_CNT_LINK_BASE + 4u * (l))
+#define DPF_TF_N_LINKS 6u
+
+/* Configuration windows */
+#define DPF_TF_SHADOW_BASE 0x800u
+#define DPF_TF_LIVE_BASE 0x1000u
+#define DPF_TF_SHADOW(i) (DPF_TF_SHADOW_BASE + 4u * (i))
+#define DPF_TF_LIVE(i) (DPF_TF_LIVE_BASE + 4u * (i))
+#define DPF_TF_CFG_WORDS 512u
+
+/* ID and build registers */
+#define DPF_TF_ID_VALUE 0x44505401u
+#define DPF_TF_BUILD0_N_QPT_SHIFT 0u
+#define DPF_TF_BUILD0_N_QPT_MASK 0x000000FFu
+#define DPF_TF_BUILD0_N_PHI_SHIFT 8u
+#define DPF_TF_BUILD0_N_PHI_MASK 0x0000FF00u
+#define DPF_TF_BUILD0_N_STUBS_SHIFT 16u
+#define DPF_TF_BUILD0_N_STUBS_MASK 0x00FF0000u
+#define DPF_TF_BUILD1_LANE_TRACKS_SHIFT 0u
+#define DPF_TF_BUILD1_LANE_TRACKS_MASK 0x000000FFu
+#define DPF_TF_BUILD1_ORBIT_BX_SHIFT 16u
+#define DPF_TF_BUILD1_ORBIT_BX_MASK 0x0FFF0000u
+
+/* CTRL */
+#define DPF_TF_CTRL_COMMIT 0x00000001u
+#define DPF_TF_CTRL_CLEAR_COUNTERS 0x00000002u
+
+/* STATUS */
+#define DPF_TF_STATUS_LOCKED 0x00000001u
+#define DPF_TF_STATUS_ID_LEARNED 0x00000002u
+#define DPF_TF_STATUS_PENDING 0x00000004u
+#define DPF_TF_STATUS_PHASE_SHIFT 3u
+#define DPF_TF_STATUS_PHASE_MASK 0x00000018u
+#define DPF_TF_STATUS_ACTIVE_BANK 0x00000020u
+#define DPF_TF_STATUS_REJECTED 0x00000040u
+#define DPF_TF_STATUS_CORE_RESET 0x00000080u
+#define DPF_TF_STATUS_EPOCH_SHIFT 8u
+#define DPF_TF_STATUS_EPOCH_MASK 0x0000FF00u
+
+/* Commit phases in STATUS */
+#define DPF_TF_PHASE_IDLE 0u
+#define DPF_TF_PHASE_DRAIN 1u
+#define DPF_TF_PHASE_COPY 2u
+#define DPF_TF_PHASE_ORBIT_WAIT 3u
+
+/* IRQ_STATUS and IRQ_MASK */
+#define DPF_TF_IRQ_APPLIED 0x00000001u
+#define DPF_TF_IRQ_REJECTED 0x00000002u
+#define DPF_TF_IRQ_LINK 0x00000004u
+#define DPF_TF_IRQ_TIMING 0x00000008u
+
+/* Configuration word indices */
+#define DPF_TF_CW_KR 0u
+#define DPF_TF_CW_R_T 1u
+#define DPF_TF_CW_X_STEP 2u
+#define DPF_TF_CW_CONTROL 3u
+#define DPF_TF_CW_CHI2_CUT 4u
+#define DPF_TF_CW_Z0_MAX 5u
+#define DPF_TF_CW_SECTOR_PHI 6u
+#define DPF_TF_CW_E_SHIFT 7u
+#define DPF_TF_CW_F_SHIFT 8u
+#define DPF_TF_CW_WINDOW_BASE 16u
+#define DPF_TF_CW_WEIGHT_BASE 64u
+#define DPF_TF_N_LAYERS 6u
+#define DPF_TF_BEND_ENTRIES 16u
+#define DPF_TF_N_PATTERNS 22u
+#define DPF_TF_N_WEIGHTS 24u
+
+/* Window word j of layer l holds bend entries 2j and 2j + 1 (bend = entry - 8) */
+#define DPF_TF_CW_WINDOW(l, j) (DPF_TF_CW_WINDOW_BASE + 8u * (l) + (j))
+
+/* Weight word j of pattern p holds weights 2j (low half) and 2j + 1 (high half) */
+#define DPF_TF_CW_WEIGHT(p, j) (DPF_TF_CW_WEIGHT_BASE + 12u * (p) + (j))
+
+/* Configuration fields, masks in place */
+#define DPF_TF_CFG_KR_SHIFT 0u
+#define DPF_TF_CFG_KR_MASK 0x0000FFFFu
+#define DPF_TF_CFG_R_T_SHIFT 0u
+#define DPF_TF_CFG_R_T_MASK 0x00000FFFu
+#define DPF_TF_CFG_X_STEP_SHIFT 0u
+#define DPF_TF_CFG_X_STEP_MASK 0x0000FFFFu
+#define DPF_TF_CFG_MIN_LAYERS_SHIFT 0u
+#define DPF_TF_CFG_MIN_LAYERS_MASK 0x00000007u
+#define DPF_TF_CFG_DUP_ENABLE_SHIFT 8u
+#define DPF_TF_CFG_DUP_ENABLE_MASK 0x00000100u
+#define DPF_TF_CFG_CHI2_CUT_SHIFT 0u
+#define DPF_TF_CFG_CHI2_CUT_MASK 0x00FFFFFFu
+#define DPF_TF_CFG_Z0_MAX_SHIFT 0u
+#define DPF_TF_CFG_Z0_MAX_MASK 0x0000FFFFu
+#define DPF_TF_CFG_SECTOR_PHI_SHIFT 0u
+#define DPF_TF_CFG_SECTOR_PHI_MASK 0x000003FFu
+
+/* e_shift and f_shift of layer l */
+#define DPF_TF_CFG_SHIFT_SHIFT(l) (5u * (l))
+#define DPF_TF_CFG_SHIFT_MASK(l) (0x1Fu << (5u * (l)))
+
+/* Bend window entries: first and last column of entry 2j (low half) and 2j + 1 (high half) */
+#define DPF_TF_CFG_FIRST_LO_SHIFT 0u
+#define DPF_TF_CFG_FIRST_LO_MASK 0x0000001Fu
+#define DPF_TF_CFG_LAST_LO_SHIFT 8u
+#define DPF_TF_CFG_LAST_LO_MASK 0x00001F00u
+#define DPF_TF_CFG_FIRST_HI_SHIFT 16u
+#define DPF_TF_CFG_FIRST_HI_MASK 0x001F0000u
+#define DPF_TF_CFG_LAST_HI_SHIFT 24u
+#define DPF_TF_CFG_LAST_HI_MASK 0x1F000000u
+
+/* Fit weights, signed 16 bits */
+#define DPF_TF_CFG_WEIGHT_LO_SHIFT 0u
+#define DPF_TF_CFG_WEIGHT_LO_MASK 0x0000FFFFu
+#define DPF_TF_CFG_WEIGHT_HI_SHIFT 16u
+#define DPF_TF_CFG_WEIGHT_HI_MASK 0xFFFF0000u
+
+#endif
