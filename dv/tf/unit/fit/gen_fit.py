@@ -25,6 +25,7 @@ class Writer:
         self.banks = [list(m.default_words(n_qpt)), list(m.default_words(n_qpt))]
         self.buffer = 0
         self.counts = {}
+        self.cover_counts = {}
 
     def set_bank(self, bank, words):
         for index, value in enumerate(words):
@@ -51,8 +52,31 @@ class Writer:
             self.lines.append("K %d %d %s %d %016x" % (cand.column, cand.row, cells, OUTCOMES[result.outcome],
                                                        result.word))
             self.counts[group] = self.counts.get(group, 0) + 1
+            self.cover(cfg, result)
             results.append(result)
         return results
+
+    def cover(self, cfg, result):
+        """Counts the saturations and clamps that the candidate reaches."""
+        limits = (-32768, 32767)
+        points = {
+            "sat_g": any(g in limits for g in result.g),
+            "sat_u": any(u in limits for u in result.u),
+            "sat_rr": any(rr in limits for values in result.rr for rr in values),
+            "sat_fit": any(v in limits for v in (result.dx, result.dphi, result.z0, result.t)),
+            "sat_ef": any(v in limits for v in result.e + result.f),
+            "clamp_term": any(result.pattern >> l & 1 and ((result.e[l] ** 2) >> cfg.e_shift[l] > m.CHI2_TERM_MAX or
+                                                          (result.f[l] ** 2) >> cfg.f_shift[l] > m.CHI2_TERM_MAX)
+                              for l in range(m.N_LAYERS)),
+            "clamp_pt": abs(result.x_fit) >= 65536 or m.pt_field(result.x_fit) == 65535,
+            "clamp_eta": abs(result.t) >= 32767,
+            "clamp_z0": not -512 <= (result.z0 + 4) >> 3 <= 511,
+            "x_fit_zero": result.x_fit == 0,
+            result.outcome: True,
+        }
+        for name, hit in points.items():
+            if hit:
+                self.cover_counts[name] = self.cover_counts.get(name, 0) + 1
 
     def reset(self, length):
         self.lines.append("R %d" % length)
@@ -381,6 +405,16 @@ def main():
         cands = [random_candidate(rng, n_qpt, n_phi) for _ in range(m.LANE_TRACKS)]
         writer.event("random", bank, words, cands, stubs)
 
+    # Random candidates with the cuts open and no duplicate test, so every word is checked
+    for k in range(8):
+        words = random_words(rng, n_qpt, extreme=k % 2 == 1)
+        words[m.W_CHI2_CUT] = CHI2_MAX
+        words[m.W_Z0_MAX] = 65535
+        words[m.W_CONTROL] = 0x005
+        stubs = random_stubs(rng, wide=k % 4 < 2)
+        cands = [random_candidate(rng, n_qpt, n_phi) for _ in range(m.LANE_TRACKS)]
+        writer.event("random_open", k % 2, words, cands, stubs)
+
     # Back-to-back events on both banks with different configurations, then a reset with results in flight
     words = [random_words(rng, n_qpt, extreme=False), random_words(rng, n_qpt, extreme=False)]
     writer.set_bank(0, words[0])
@@ -399,6 +433,7 @@ def main():
     writer.write(args.out + ".stim")
     summary = ", ".join("%s %d" % item for item in sorted(writer.counts.items()))
     print("gen_fit: %s" % summary)
+    print("gen_fit: reached %s" % ", ".join("%s %d" % item for item in sorted(writer.cover_counts.items())))
 
 
 if __name__ == "__main__":
