@@ -141,24 +141,33 @@ module dpf_tf_output
   end
 
   // Link words
+  // The link goes quiet in the first cycle of a core reset, not one cycle later, so the registered word is gated.
+  logic out_valid_q;
+  logic out_eoe_q;
+  logic [63:0] out_data_q;
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      out_valid <= 1'b0;
-      out_eoe   <= 1'b0;
-      out_data  <= '0;
+      out_valid_q <= 1'b0;
+      out_eoe_q   <= 1'b0;
+      out_data_q  <= '0;
     end else if (frame_start) begin
-      out_valid <= 1'b1;
-      out_eoe   <= (kept == '0);
-      out_data  <= frame_header | 64'(kept);
+      out_valid_q <= 1'b1;
+      out_eoe_q   <= (kept == '0);
+      out_data_q  <= frame_header | 64'(kept);
     end else if (read_q) begin
-      out_valid <= 1'b1;
-      out_eoe   <= read_last_q;
-      out_data  <= read_data;
+      out_valid_q <= 1'b1;
+      out_eoe_q   <= read_last_q;
+      out_data_q  <= read_data;
     end else begin
-      out_valid <= 1'b0;
-      out_eoe   <= 1'b0;
-      out_data  <= '0;
+      out_valid_q <= 1'b0;
+      out_eoe_q   <= 1'b0;
+      out_data_q  <= '0;
     end
   end
+
+  assign out_valid = out_valid_q && !rst;
+  assign out_eoe   = out_eoe_q && !rst;
+  assign out_data  = rst ? '0 : out_data_q;
 
 endmodule

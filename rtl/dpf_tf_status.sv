@@ -182,13 +182,18 @@ module dpf_tf_status
     status_next.tracks = kept;
   end
 
+  // The status goes quiet in the first cycle of a core reset, as the output links do.
+  logic status_valid_q;
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      status_valid <= 1'b0;
+      status_valid_q <= 1'b0;
     end else begin
-      status_valid <= frame_start;
+      status_valid_q <= frame_start;
     end
   end
+
+  assign status_valid = status_valid_q && !rst;
 
   always_ff @(posedge clk) begin
     if (frame_start) begin
