@@ -79,8 +79,13 @@ def emit_rows(values, width, signed, indent):
 
 
 def emit(name, width, values):
-    lines = [f"  localparam logic [{width - 1}:0] {name} [{len(values)}] = '{{"]
-    lines += emit_rows(values, width, False, "    ")
+    # Packed and keyed by index, so that synthesis reads each table as constant logic rather than a memory
+    lines = [f"  localparam logic [{len(values) - 1}:0][{width - 1}:0] {name} = '{{"]
+    per_line = 8 if width < 10 else 6
+    for start in range(0, len(values), per_line):
+        chunk = ", ".join(f"{i}: {width}'d{values[i]}" for i in range(start, min(start + per_line, len(values))))
+        tail = "," if start + per_line < len(values) else ""
+        lines.append(f"    {chunk}{tail}")
     lines.append("  };")
     return "\n".join(lines)
 
