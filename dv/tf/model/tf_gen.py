@@ -209,7 +209,10 @@ def pileup(sc):
     sc.finish()
 
     def check(model):
-        require(sum(sum(e.result.counts["tracks"]) for e in output(model)) > n, "pile-up events gave few tracks")
+        events = output(model)
+        require(sum(sum(e.result.counts["tracks"]) for e in events) >= 10, "pile-up events gave few tracks")
+        if sc.build.n_stubs < 64:
+            require(any(e.dropped for e in events), "no stub dropped at the N_STUBS cut")
     return check
 
 
@@ -227,7 +230,8 @@ def dense_jets(sc):
         for _ in range(40):
             jet = sc.physics.jet(58, pt_min=3.0, pt_max=12.0, charge=charge, width=0.2)
             high = sc.physics.track(pt=sc.rng.uniform(80.0, 200.0), charge=charge, eta_max=0.5)
-            layers = sc.physics.event(jet + [high])
+            # The high-pT track is sent first, so it is kept in builds with few stubs per layer
+            layers = [a + b for a, b in zip(sc.physics.event([high]), sc.physics.event(jet))]
             result = evaluate(sc, cfg, layers)
             lane_fits = result.fits[lane]
             cands = result.hough.lanes[lane].candidates
@@ -599,8 +603,9 @@ def marker_errors(sc):
     return check
 
 
-def commits(sc, count=200):
-    """Back-to-back commits, each changing the sector phi and the cuts, under steady traffic."""
+def commits(sc, count=50):
+    """Back-to-back commits, each changing the sector phi and the cuts, under steady traffic. The 200 commits are
+    run as four tests of 50 with their own seeds, so each run stays short."""
     sc.start()
     r = sc.rng
     cycle = sc.slot_start(0)
@@ -622,8 +627,10 @@ def commits(sc, count=200):
     sc.finish()
 
     def check(model):
+        require(len(model.decisions) == count, "%d of %d commits decided" % (len(model.decisions), count))
+        applied = sum(1 for _, good in model.decisions if good)
         epochs = {e.epoch for e in output(model)}
-        require(len(epochs) >= min(count // 2, 256), "only %d epochs seen" % len(epochs))
+        require(len(epochs) == applied + 1, "%d epochs seen for %d applied commits" % (len(epochs), applied))
     return check
 
 
@@ -753,7 +760,9 @@ def resets(sc):
 
 SCENARIOS = {f.__name__: f for f in (full_occupancy, full_tracks, empty, single_tracks, pileup, dense_jets, edges,
                                      cell_three, residual_ties, cell_edge_fit, cuts_exact, link_errors, id_learning,
-                                     marker_errors, commits, commit_bad_crc, commit_races, resets)}
+                                     marker_errors, commit_bad_crc, commit_races, resets)}
+for part in "abcd":
+    SCENARIOS["commits_" + part] = commits
 
 
 def main():
