@@ -43,6 +43,31 @@ unit_sort_rank = dpf_sort_rank N_CAND 56
 unit_sort_merge = dpf_sort_merge SLOT_W 6
 unit_linker_lane = dpf_linker_lane N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
 unit_puppi_lane = dpf_puppi_lane N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
+unit_linker_dist = dpf_linker_dist
+unit_puppi_term = dpf_puppi_term ACC_W 54
+unit_puppi_sum = dpf_puppi_sum N 24 ACC_W 54
+unit_puppi_weight = dpf_puppi_weight ACC_W 54
+unit_linker_resolve = dpf_linker_resolve N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
+
+# The weight table and the output frame come in on about 2,400 and 4,500 pins, which at 50% utilization is more
+# than the die edge takes
+utilization_puppi_weight = 25
+utilization_output = 25
+
+# Units with interface ports
+# These are laid out through a flat-ported wrapper under syn/wrap, named by wrap_<unit> and read after the RTL
+unit_link_rx = dpf_link_rx_flat
+wrap_link_rx = syn/wrap/dpf_link_rx_flat.sv
+unit_output = dpf_output_flat
+wrap_output = syn/wrap/dpf_output_flat.sv
+unit_vertex = dpf_vertex_flat
+wrap_vertex = syn/wrap/dpf_vertex_flat.sv
+unit_timing = dpf_timing_flat ORBIT_BX 3564
+wrap_timing = syn/wrap/dpf_timing_flat.sv
+unit_event_builder = dpf_event_builder_flat
+wrap_event_builder = syn/wrap/dpf_event_builder_flat.sv
+unit_region_route = dpf_region_route_flat N_REGIONS 6
+wrap_region_route = syn/wrap/dpf_region_route_flat.sv
 
 ifneq ($(UNIT),)
   ifeq ($(unit_$(UNIT)),)
@@ -51,4 +76,9 @@ ifneq ($(UNIT),)
   export DESIGN_NAME = $(firstword $(unit_$(UNIT)))
   export DESIGN_NICKNAME = $(UNIT)
   export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(unit_$(UNIT))),$(unit_$(UNIT)))
+  export VERILOG_FILES += $(addprefix $(abspath $(SYN_DIR)..)/,$(wrap_$(UNIT)))
+  # A unit with many ports and few cells needs a larger die to place its pins
+  ifneq ($(utilization_$(UNIT)),)
+    export CORE_UTILIZATION = $(utilization_$(UNIT))
+  endif
 endif

@@ -22,7 +22,7 @@ for unit in "${units[@]}"; do
   set +e
   /usr/bin/time -v -o "$dir/time.new" \
     make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$dir" UNIT="$unit" \
-    NUM_CORES="${NUM_CORES:-3}" >"$dir/flow.log" 2>&1
+    NUM_CORES="${NUM_CORES:-2}" >"$dir/flow.log" 2>&1
   status=$?
   set -e
   echo "pnr $unit: flow exit $status"

@@ -76,6 +76,16 @@ def read_time(path):
     return seconds, int(memory[1]) / 1024 / 1024
 
 
+def read_synth_cells(path):
+    """Cell count of the whole unit, the last count in Yosys' statistics (the design hierarchy total)."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    counts = re.findall(r"^\s+(\d+)\s+\S+ cells$", path.read_text(), re.MULTILINE)
+    if not counts:
+        raise ReportError(f"no cell count in {path}")
+    return int(counts[-1])
+
+
 def unit_results(work, unit):
     base = Path("asap7") / unit / "base"
     logs = work / unit / "logs" / base
@@ -84,6 +94,7 @@ def unit_results(work, unit):
     slack, unrouted = read_check(logs / "pnr_check.log")
     seconds, memory = read_time(work / unit / "time.txt")
     return {
+        "synth cells": read_synth_cells(work / unit / "reports" / base / "synth_stat.txt"),
         "cells": metric(finish, "finish__design__instance__count__stdcell", logs / "6_report.json"),
         "area": metric(finish, "finish__design__instance__area__stdcell", logs / "6_report.json"),
         "slack": slack,
@@ -113,7 +124,7 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = ("unit", "cells", "area um2", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted",
+    header = ("unit", "synth cells", "cells", "area um2", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted",
               "minutes", "peak GB", "result")
     rows = []
     failed = 0
@@ -121,13 +132,13 @@ def main():
         try:
             result = unit_results(args.work, unit)
         except ReportError as error:
-            rows.append((unit,) + ("-",) * 10 + ("ERROR",))
+            rows.append((unit,) + ("-",) * (len(header) - 2) + ("ERROR",))
             print(f"{unit}: ERROR {error}", file=sys.stderr)
             failed += 1
             continue
         missed = failures(result)
         slack = result["slack"]
-        rows.append((unit, str(result["cells"]), f"{result['area']:.1f}",
+        rows.append((unit, str(result["synth cells"]), str(result["cells"]), f"{result['area']:.1f}",
                      f"{slack[('WC', 'setup')]:.1f}", f"{slack[('WC', 'hold')]:.1f}",
                      f"{slack[('BC', 'setup')]:.1f}", f"{slack[('BC', 'hold')]:.1f}",
                      str(result["drc"]), str(result["unrouted"]), f"{result['minutes']:.1f}",

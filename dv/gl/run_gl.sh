@@ -45,6 +45,8 @@ wait_for_slot() {
   done
 }
 python3 dv/gl/split_netlist.py "$netlist" "$work/modules" >"$work/modules.txt"
+cp dv/gl/dpf_gl_probe.v "$work/modules/"
+echo dpf_gl_probe >>"$work/modules.txt"
 rm -rf "$work/logic"
 mkdir -p "$work/logic"
 while read -r module children; do
@@ -103,12 +105,37 @@ for unit in "${units[@]}"; do
   wait_for_slot "${UNIT_JOBS:-2}"
 done
 wait
+build_unit dpf_gl_probe || true
 for unit in "${units[@]}"; do
   [ -f "$work/lib/$unit/built" ] || {
     echo "ERROR: unit $unit did not build, see $work/lib/$unit.log" >&2
     converted=FAIL
   }
 done
+
+# Random initial values
+# The probe's 16 flops are built like a unit. Under +verilator+rand+reset+2 they must differ between two seeds and
+# from their value without the option, as the top-level test's own flops do. Without it they are zero inside, which
+# reads as 00ff because the low eight are QN flops behind an inverter.
+probe_flops() {
+  "$work/probe/Vdpf_gl_probe_tb" "$@" | awk '/^probe flops/ { print $3 }'
+}
+probe=FAIL
+echo "probe library not built, see $work/lib/dpf_gl_probe.log" >"$work/probe.log"
+if [ -f "$work/lib/dpf_gl_probe/built" ] &&
+  dv/build_sim.sh "$work/probe" dpf_gl_probe_tb "$work/lib/dpf_gl_probe/dpf_gl_probe.sv" \
+    "$work/lib/dpf_gl_probe/libdpf_gl_probe.a" "$root/dv/gl/dpf_gl_probe_tb.sv" >"$work/probe.log" 2>&1; then
+  zero=$(probe_flops)
+  first=$(probe_flops +verilator+rand+reset+2 +verilator+seed+1)
+  second=$(probe_flops +verilator+rand+reset+2 +verilator+seed+2)
+  echo "probe flops: no option $zero, seed 1 $first, seed 2 $second" >>"$work/probe.log"
+  if [ -n "$zero" ] && [ -n "$first" ] && [ -n "$second" ] && [ "$first" != "$second" ] &&
+    [ "$first" != "$zero" ] && [ "$second" != "$zero" ]; then
+    probe=pass
+  fi
+fi
+[ $probe = pass ] || status=1
+echo "gl random initial values in unit libraries: $probe ($(tail -n 1 "$work/probe.log"))"
 
 cat >"$work/gl.f" <<LIST
 -Wno-fatal
