@@ -123,6 +123,59 @@ Configuration
    at the next orbit boundary if the CRC matches. Each event carries its bank select from its slot start, so it sees
    exactly one configuration while up to six events are in flight.
 
+Shared units
+------------
+
+The timing unit, link receiver, deskew FIFO, event builder, CRC, commit engine and APB register file are shared with
+the track finder, which is built beside Dahlia-PF and instantiates them with its own parameters. They import only
+``dpf_base_pkg``, which holds the slot schedule, the link header and object fields, the commit phases and the common
+register offsets and bit numbers. None of them depends on the Dahlia-PF datapath. ``dpf_config`` is the Dahlia-PF
+glue around them. It gives the register file and the engine the word layout as default and mask words, wires each
+counter and interrupt bit to its event, and decodes the live banks into the configuration that the datapath reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameter
+     - Dahlia-PF
+     - Track finder
+   * - event builder
+     - ``LINKS``
+     - 5
+     - 6
+   * - event builder
+     - ``LINK_TYPES`` (header type of link l)
+     - 1, 1, 2, 3, 4
+     - 8 + l
+   * - event builder
+     - ``VOTE``
+     - 3
+     - 4
+   * - commit engine, APB register file
+     - ``WORDS``
+     - 256
+     - 512
+   * - commit engine
+     - ``ADDR_W`` (word index width)
+     - 8
+     - 9
+   * - APB register file
+     - ``ADDR_W`` (byte address width)
+     - 12
+     - 13
+   * - APB register file
+     - ``INC_W`` (counter increment width)
+     - 10
+     - 16
+
+``VOTE`` is the number of links whose well-formed headers must agree on an event ID for a majority. The lanes also
+carry that majority of the event's own slot (``major_valid``, ``major_id``) from ``first`` to ``last``, which the
+track finder needs for events whose ID is not learned. Bits outside ``MASKS`` do not exist. They are never stored and
+read as 0, and the CRC covers the words as read back. The shadow window of the register file starts at
+1 << (``ADDR_W`` - 2) and the live window at 2 << (``ADDR_W`` - 2), so they sit at 0x400 and 0x800 in Dahlia-PF and
+at 0x800 and 0x1000 in the track finder. Each holds ``WORDS`` words, and the counters follow 0x040 one word apart.
+
 Storage
 -------
 

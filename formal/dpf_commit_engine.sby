@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -DFORMAL dpf_pkg_commit.sv dpf_crc32.sv dpf_commit_engine.sv dpf_commit_engine_formal.sv --top dpf_commit_engine_formal
+read_slang -DFORMAL dpf_base_pkg.sv dpf_crc32.sv dpf_commit_engine.sv dpf_commit_engine_formal.sv --top dpf_commit_engine_formal
 prep -top dpf_commit_engine_formal
 flatten
 # The CRC result is cut free because the properties hold for either outcome
@@ -14,7 +14,7 @@ cutpoint w:dut.crc_next
 opt_clean
 
 [files]
-dpf_pkg_commit.sv
+../rtl/dpf_base_pkg.sv
 ../rtl/dpf_crc32.sv
 ../rtl/dpf_commit_engine.sv
 dpf_commit_engine_formal.sv

@@ -1,21 +1,27 @@
-// Formal wrapper of dpf_commit_engine, read with the reduced package
+// Formal wrapper of dpf_commit_engine
+// Only bit 0 of each word is kept, so every copy cycle still writes a bit of its own while the banks stay small.
 module dpf_commit_engine_formal
-  import dpf_pkg::*;
+  import dpf_base_pkg::*;
 #(
     parameter int unsigned ORBIT_BX = 6,
-    parameter int unsigned MAX_INFLIGHT = 8
+    parameter int unsigned MAX_INFLIGHT = 8,
+    parameter int unsigned CFG_WORDS = 256,
+    parameter int unsigned CFG_ADDR_W = 8
 ) (
     input logic clk,
     input logic rst_core,
     input logic rst_apb,
     input logic commit_start,
-    input dpf_cfg_t shadow,
+    input logic [CFG_WORDS-1:0][31:0] shadow,
     input logic [31:0] expected_crc,
     input logic slot_start,
     input logic event_done,
     input logic event_bank,
     input logic [CFG_ADDR_W-1:0] live_index
 );
+
+  localparam logic [CFG_WORDS-1:0][31:0] MASKS = {CFG_WORDS{32'h1}};
+  localparam logic [CFG_WORDS-1:0][31:0] DEFAULTS = {{(CFG_WORDS - 3) {32'h0}}, 32'h1, 32'h0, 32'h0};
 
   localparam int unsigned ORBIT_CYCLES = ORBIT_BX * BX_CYCLES;
   localparam int unsigned ORBIT_W = $clog2(ORBIT_CYCLES);
@@ -29,13 +35,16 @@ module dpf_commit_engine_formal
   logic [31:0] last_crc;
   logic commit_applied;
   logic commit_rejected;
-  dpf_cfg_t bank_a;
-  dpf_cfg_t bank_b;
+  logic [CFG_WORDS-1:0][31:0] bank_a;
+  logic [CFG_WORDS-1:0][31:0] bank_b;
   logic orbit_pre;
   logic started;
 
   dpf_commit_engine #(
-      .N_REGIONS(4)
+      .WORDS(CFG_WORDS),
+      .ADDR_W(CFG_ADDR_W),
+      .DEFAULTS(DEFAULTS),
+      .MASKS(MASKS)
   ) dut (
       .clk(clk),
       .rst_core(rst_core),
@@ -110,8 +119,15 @@ module dpf_commit_engine_formal
   logic abort_q;
   dpf_commit_phase_e phase_q;
   logic [3:0] inflight_q[2];
-  dpf_cfg_t bank_a_q;
-  dpf_cfg_t bank_b_q;
+  logic [CFG_WORDS-1:0] stored_a;
+  logic [CFG_WORDS-1:0] stored_b;
+  logic [CFG_WORDS-1:0] stored_a_q;
+  logic [CFG_WORDS-1:0] stored_b_q;
+
+  for (genvar w = 0; w < CFG_WORDS; w++) begin : g_stored
+    assign stored_a[w] = bank_a[w][0];
+    assign stored_b[w] = bank_b[w][0];
+  end
 
   initial checked = 1'b0;
   always_ff @(posedge clk) begin
@@ -122,8 +138,8 @@ module dpf_commit_engine_formal
     abort_q <= rst_core || rst_apb;
     phase_q <= phase;
     inflight_q <= inflight;
-    bank_a_q <= bank_a;
-    bank_b_q <= bank_b;
+    stored_a_q <= stored_a;
+    stored_b_q <= stored_b;
   end
 
   // Cycles since the last flip, where the return to bank A at a core reset is no flip
@@ -161,8 +177,8 @@ module dpf_commit_engine_formal
 
       // A bank changes only after a copy cycle in which it was inactive and held by no event in flight. A slot
       // starting in that cycle took the other bank.
-      if (bank_a != bank_a_q) assert (phase_q == COMMIT_COPY && active_q && inflight_q[0] == '0);
-      if (bank_b != bank_b_q) assert (phase_q == COMMIT_COPY && !active_q && inflight_q[1] == '0);
+      if (stored_a != stored_a_q) assert (phase_q == COMMIT_COPY && active_q && inflight_q[0] == '0);
+      if (stored_b != stored_b_q) assert (phase_q == COMMIT_COPY && !active_q && inflight_q[1] == '0);
     end
     if (started && !rst_core) begin
       // The copy and the orbit wait see no event in flight on the inactive bank

@@ -1,80 +1,65 @@
-// APB register file of Dahlia-PF
+// APB register file of the common units
 //
-// A zero-wait-state APB4 slave that holds the shadow bank, EXPECTED_CRC, the interrupt registers and the event
-// counters, and decodes every access into its error response. Reads are combinational in the access phase. The
-// shadow bank, EXPECTED_CRC and IRQ_MASK are in the APB reset domain, IRQ_STATUS and the counters in the core domain.
+// A zero-wait-state APB4 slave that holds the shadow bank, EXPECTED_CRC, the interrupt registers and the counters,
+// and decodes every access into its error response. Reads are combinational in the access phase. The shadow bank,
+// EXPECTED_CRC and IRQ_MASK are in the APB reset domain, IRQ_STATUS and the counters in the core domain. The block
+// around it decides what sets each interrupt bit and what each counter counts.
 module dpf_apb_regs
-  import dpf_pkg::*;
+  import dpf_base_pkg::*;
 #(
-    parameter int unsigned N_REGIONS = 6,
-    parameter int unsigned N_TRK = 24,
-    parameter int unsigned N_HAD = 16,
-    parameter int unsigned N_EM = 12,
-    parameter int unsigned N_MU = 4,
-    parameter int unsigned ORBIT_BX = 3564
+    parameter int unsigned ADDR_W = 12,
+    parameter int unsigned WORDS = 256,
+    parameter logic [31:0] BLOCK_ID = '0,
+    parameter logic [31:0] BUILD0 = '0,
+    parameter logic [31:0] BUILD1 = '0,
+    parameter int unsigned N_COUNTERS = 16,
+    parameter int unsigned INC_W = 10,
+    parameter logic [WORDS-1:0][31:0] DEFAULTS = '0,
+    parameter logic [WORDS-1:0][31:0] MASKS = '1
 ) (
     input logic clk,
     input logic rst_core,
     input logic rst_apb,
 
-    input  logic                  psel,
-    input  logic                  penable,
-    input  logic                  pwrite,
-    input  logic [APB_ADDR_W-1:0] paddr,
-    input  logic [          31:0] pwdata,
-    input  logic [           3:0] pstrb,
-    output logic [          31:0] prdata,
-    output logic                  pready,
-    output logic                  pslverr,
-    output logic                  irq,
+    input  logic              psel,
+    input  logic              penable,
+    input  logic              pwrite,
+    input  logic [ADDR_W-1:0] paddr,
+    input  logic [      31:0] pwdata,
+    input  logic [       3:0] pstrb,
+    output logic [      31:0] prdata,
+    output logic              pready,
+    output logic              pslverr,
+    output logic              irq,
 
     input logic locked,
     input logic id_learned,
-    input logic marker_err,
-    input logic event_done,
-    input logic [LINK_FLAGS_W-1:0] event_link_flags,
-    input logic event_timing_err,
-    input dpf_causes_t event_causes,
+    input logic [IRQ_W-1:0] irq_set,
+    input logic [N_COUNTERS-1:0][INC_W-1:0] counter_increment,
 
     input dpf_commit_phase_e phase,
     input logic active_bank,
     input logic [EPOCH_W-1:0] epoch,
     input logic rejected,
     input logic [31:0] last_crc,
-    input logic commit_applied,
-    input logic commit_rejected,
     output logic commit_start,
-    output dpf_cfg_t shadow,
+    output logic [WORDS-1:0][31:0] shadow,
     output logic [31:0] expected_crc,
 
-    output logic [CFG_ADDR_W-1:0] live_index,
-    input  logic [          31:0] live_word
+    output logic [$clog2(WORDS)-1:0] live_index,
+    input  logic [             31:0] live_word
 );
 
-  function automatic int unsigned counter_slot(input logic [APB_ADDR_W-1:0] address);
-    logic [APB_ADDR_W-1:0] slot;
-    slot = (address - REG_CNT_EVENTS) >> 2;
-    return 32'(slot);
-  endfunction
+  localparam int unsigned WORD_W = $clog2(WORDS);
+  localparam int unsigned COUNTER_W = (N_COUNTERS > 1) ? $clog2(N_COUNTERS) : 1;
+  localparam logic [ADDR_W-1:0] CNT_LAST = ADDR_W'(REG_CNT_EVENTS + 4 * (N_COUNTERS - 1));
+  localparam logic [1:0] SHADOW_WINDOW = 2'd1;
+  localparam logic [1:0] LIVE_WINDOW = 2'd2;
 
-  localparam dpf_cfg_t CFG_DEFAULT = dpf_cfg_default(N_REGIONS);
-
-  localparam logic [APB_ADDR_W-1:0] CNT_LAST = REG_CNT_BOUNDARY;
-  localparam int unsigned N_COUNTERS = counter_slot(CNT_LAST) + 1;
-  localparam int unsigned CNT_EVENTS = 0;
-  localparam int unsigned CNT_DROPS = counter_slot(REG_CNT_DROPS);
-  localparam int unsigned CNT_OUTSIDE = counter_slot(REG_CNT_OUTSIDE);
-  localparam int unsigned CNT_REGZ_TRUNC = counter_slot(REG_CNT_REGZ_TRUNC);
-  localparam int unsigned CNT_REGION_TRUNC = counter_slot(REG_CNT_REGION_TRUNC);
-  localparam int unsigned CNT_SECTOR_TRUNC = counter_slot(REG_CNT_SECTOR_TRUNC);
-  localparam int unsigned CNT_PILEUP = counter_slot(REG_CNT_PILEUP);
-  localparam int unsigned CNT_TIMING = counter_slot(REG_CNT_TIMING);
-  localparam int unsigned CNT_APPLIED = counter_slot(REG_CNT_APPLIED);
-  localparam int unsigned CNT_REJECTED = counter_slot(REG_CNT_REJECTED);
-  localparam int unsigned CNT_LINK = counter_slot(REG_CNT_LINK_BASE);
-  localparam int unsigned CNT_BOUNDARY = counter_slot(REG_CNT_BOUNDARY);
-  localparam logic [31:0] BUILD0 = {8'(N_MU), 8'(N_EM), 8'(N_HAD), 8'(N_TRK)};
-  localparam logic [31:0] BUILD1 = {4'd0, 12'(ORBIT_BX), 8'(N_OUT), 8'(N_REGIONS)};
+  // Each window spans a quarter of the address space, one word per four bytes.
+  if (WORDS != 1 << (ADDR_W - 4)) begin : g_window_check
+    $error("dpf_apb_regs: WORDS must fill a quarter of the address space");
+  end
 
   function automatic logic [31:0] merge_bytes(input logic [31:0] current, input logic [31:0] data,
                                               input logic [3:0] strobe);
@@ -85,7 +70,7 @@ module dpf_apb_regs
     return merged;
   endfunction
 
-  function automatic logic [31:0] add_saturate(input logic [31:0] value, input logic [COUNT_W-1:0] increment);
+  function automatic logic [31:0] add_saturate(input logic [31:0] value, input logic [INC_W-1:0] increment);
     logic [32:0] sum;
     sum = {1'b0, value} + 33'(increment);
     return sum[32] ? '1 : sum[31:0];
@@ -96,8 +81,8 @@ module dpf_apb_regs
   logic in_shadow;
   logic in_live;
   logic in_counters;
-  logic [3:0] counter_index;
-  logic [CFG_ADDR_W-1:0] word_index;
+  logic [COUNTER_W-1:0] counter_index;
+  logic [WORD_W-1:0] word_index;
   logic [31:0] shadow_word;
   logic commit_request;
   logic clear_request;
@@ -107,23 +92,22 @@ module dpf_apb_regs
   logic expected_we;
   logic mask_we;
   logic [IRQ_W-1:0] irq_clear;
-  logic [IRQ_W-1:0] irq_set;
   logic [IRQ_W-1:0] irq_status;
   logic [IRQ_W-1:0] irq_mask;
   logic counters_clear;
   logic [N_COUNTERS-1:0][31:0] counter;
-  logic [COUNT_W-1:0] counter_increment[N_COUNTERS];
+  logic [WORDS-1:0][31:0] shadow_q;
 
   // Address decode
   assign access = psel && penable && !rst_apb;
   assign pending = phase != COMMIT_IDLE;
-  assign word_index = paddr[2+:CFG_ADDR_W];
-  assign in_shadow = (paddr[11:10] == SHADOW_BASE[11:10]) && (paddr[1:0] == 2'd0);
-  assign in_live = (paddr[11:10] == LIVE_BASE[11:10]) && (paddr[1:0] == 2'd0);
+  assign word_index = paddr[2+:WORD_W];
+  assign in_shadow = (paddr[ADDR_W-1-:2] == SHADOW_WINDOW) && (paddr[1:0] == 2'd0);
+  assign in_live = (paddr[ADDR_W-1-:2] == LIVE_WINDOW) && (paddr[1:0] == 2'd0);
   assign in_counters = (paddr >= REG_CNT_EVENTS) && (paddr <= CNT_LAST) && (paddr[1:0] == 2'd0);
-  assign counter_index = 4'((paddr - APB_ADDR_W'(REG_CNT_EVENTS)) >> 2);
+  assign counter_index = COUNTER_W'((paddr - ADDR_W'(REG_CNT_EVENTS)) >> 2);
   assign live_index = word_index;
-  assign shadow_word = dpf_cfg_read(shadow, word_index);
+  assign shadow_word = shadow[word_index];
   assign commit_request = pstrb[0] && pwdata[CTRL_COMMIT];
   assign clear_request = pstrb[0] && pwdata[CTRL_CLEAR];
 
@@ -196,13 +180,20 @@ module dpf_apb_regs
   assign counters_clear = access && pwrite && !error && (paddr == REG_CTRL) && clear_request;
 
   // APB domain registers
-  always_ff @(posedge clk) begin
-    if (rst_apb) begin
-      shadow <= CFG_DEFAULT;
-    end else if (shadow_we) begin
-      shadow <= dpf_cfg_write(shadow, word_index, merge_bytes(shadow_word, pwdata, pstrb));
+  // Every shadow word is held whole, and the bits outside MASKS leave as constant 0, so synthesis removes their flops.
+  for (genvar w = 0; w < WORDS; w++) begin : g_shadow
+    localparam logic [WORD_W-1:0] INDEX = WORD_W'(w);
+
+    always_ff @(posedge clk) begin
+      if (rst_apb) begin
+        shadow_q[w] <= DEFAULTS[w];
+      end else if (shadow_we && word_index == INDEX) begin
+        shadow_q[w] <= merge_bytes(shadow_word, pwdata, pstrb);
+      end
     end
   end
+
+  assign shadow = shadow_q & MASKS;
 
   always_ff @(posedge clk) begin
     if (rst_apb) begin
@@ -215,14 +206,6 @@ module dpf_apb_regs
   end
 
   // Interrupts
-  always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_APPLIED] = commit_applied;
-    irq_set[IRQ_REJECTED] = commit_rejected;
-    irq_set[IRQ_LINK] = event_done && (event_link_flags != '0);
-    irq_set[IRQ_TIMING] = event_done && event_timing_err;
-  end
-
   always_ff @(posedge clk) begin
     if (rst_core) begin
       irq_status <= '0;
@@ -234,28 +217,6 @@ module dpf_apb_regs
   assign irq = (irq_status & irq_mask) != '0;
 
   // Counters
-  always_comb begin
-    for (int unsigned k = 0; k < N_COUNTERS; k++) begin
-      counter_increment[k] = '0;
-    end
-    if (event_done) begin
-      counter_increment[CNT_EVENTS] = COUNT_W'(1);
-      counter_increment[CNT_DROPS] = event_causes.drops;
-      counter_increment[CNT_OUTSIDE] = event_causes.outside;
-      counter_increment[CNT_REGZ_TRUNC] = event_causes.regz_trunc;
-      counter_increment[CNT_REGION_TRUNC] = event_causes.region_trunc;
-      counter_increment[CNT_SECTOR_TRUNC] = event_causes.sector_trunc;
-      counter_increment[CNT_PILEUP] = event_causes.pileup;
-      counter_increment[CNT_BOUNDARY] = event_causes.boundary;
-      for (int unsigned l = 0; l < N_LINKS; l++) begin
-        counter_increment[CNT_LINK+l] = COUNT_W'(event_link_flags[3*l+:3] != 3'd0);
-      end
-    end
-    counter_increment[CNT_TIMING]   = COUNT_W'(marker_err);
-    counter_increment[CNT_APPLIED]  = COUNT_W'(commit_applied);
-    counter_increment[CNT_REJECTED] = COUNT_W'(commit_rejected);
-  end
-
   // A clear restarts a counter from the increment of the same cycle, so no event is lost to a clear.
   for (genvar k = 0; k < N_COUNTERS; k++) begin : g_counter
     always_ff @(posedge clk) begin

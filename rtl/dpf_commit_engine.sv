@@ -1,19 +1,23 @@
 // Commit engine and live configuration banks
 //
-// A commit drains the inactive bank, copies the 256 shadow words into it one per cycle while the CRC runs, and then
+// A commit drains the inactive bank, copies the shadow words into it one per cycle while the CRC runs, and then
 // waits for the next orbit boundary, where a matching CRC flips the active bank and bumps the epoch. The engine sits
-// in the core reset domain, and an APB reset also aborts it because the shadow it copies from is being reset.
+// in the core reset domain, and an APB reset also aborts it because the shadow it copies from is being reset. Only
+// the bits set in MASKS are stored, the others read as 0.
 module dpf_commit_engine
-  import dpf_pkg::*;
+  import dpf_base_pkg::*;
 #(
-    parameter int unsigned N_REGIONS = 6
+    parameter int unsigned WORDS = 256,
+    parameter int unsigned ADDR_W = $clog2(WORDS),
+    parameter logic [WORDS-1:0][31:0] DEFAULTS = '0,
+    parameter logic [WORDS-1:0][31:0] MASKS = '1
 ) (
     input logic clk,
     input logic rst_core,
     input logic rst_apb,
 
     input logic commit_start,
-    input dpf_cfg_t shadow,
+    input logic [WORDS-1:0][31:0] shadow,
     input logic [31:0] expected_crc,
 
     input logic slot_start,
@@ -21,8 +25,8 @@ module dpf_commit_engine
     input logic event_done,
     input logic event_bank,
 
-    input  logic [CFG_ADDR_W-1:0] live_index,
-    output logic [          31:0] live_word,
+    input  logic [ADDR_W-1:0] live_index,
+    output logic [      31:0] live_word,
 
     output dpf_commit_phase_e phase,
     output logic active_bank,
@@ -32,18 +36,19 @@ module dpf_commit_engine
     output logic commit_applied,
     output logic commit_rejected,
 
-    output dpf_cfg_t bank_a,
-    output dpf_cfg_t bank_b
+    output logic [WORDS-1:0][31:0] bank_a,
+    output logic [WORDS-1:0][31:0] bank_b
 );
 
-  localparam dpf_cfg_t CFG_DEFAULT = dpf_cfg_default(N_REGIONS);
   localparam int unsigned INFLIGHT_W = 4;
-  localparam logic [CFG_ADDR_W-1:0] LAST_WORD = CFG_ADDR_W'(CFG_WORDS - 1);
+  localparam logic [ADDR_W-1:0] LAST_WORD = ADDR_W'(WORDS - 1);
 
   logic abort;
   logic [1:0][INFLIGHT_W-1:0] inflight;
   logic inactive_idle;
-  logic [CFG_ADDR_W-1:0] copy_index;
+  logic [ADDR_W-1:0] copy_index;
+  logic [WORDS-1:0][31:0] shadow_masked;
+  logic [ADDR_W-1:0] fetch_index;
   logic [31:0] copy_word;
   logic [31:0] crc_state;
   logic [31:0] crc_next;
@@ -53,6 +58,8 @@ module dpf_commit_engine
   logic copy_last;
   logic decide;
   logic crc_ok;
+  logic [WORDS-1:0][31:0] bank_a_q;
+  logic [WORDS-1:0][31:0] bank_b_q;
 
   assign abort = rst_core || rst_apb;
 
@@ -107,10 +114,13 @@ module dpf_commit_engine
   end
 
   // Shadow word fetch and CRC
-  // The shadow is locked while a commit is pending, so the next word is read a cycle ahead to keep the 256-way
-  // mux out of the CRC and flip decision path.
+  assign shadow_masked = shadow & MASKS;
+  assign fetch_index   = (phase == COMMIT_COPY) ? copy_index + 1'b1 : '0;
+
+  // The shadow is locked while a commit is pending, so the next word is read a cycle ahead to keep the wide mux out
+  // of the CRC and flip decision path.
   always_ff @(posedge clk) begin
-    copy_word <= dpf_cfg_read(shadow, (phase == COMMIT_COPY) ? copy_index + 1'b1 : '0);
+    copy_word <= shadow_masked[fetch_index];
     crc_state <= (phase == COMMIT_COPY) ? crc_next : '1;
   end
 
@@ -157,22 +167,30 @@ module dpf_commit_engine
   end
 
   // Live banks
-  always_ff @(posedge clk) begin
-    if (rst_core) begin
-      bank_a <= CFG_DEFAULT;
-    end else if (copy_we && active_bank) begin
-      bank_a <= dpf_cfg_write(bank_a, copy_index, copy_word);
+  // Every word is held whole, and the bits outside MASKS leave as constant 0, so synthesis removes their flops.
+  for (genvar w = 0; w < WORDS; w++) begin : g_word
+    localparam logic [ADDR_W-1:0] INDEX = ADDR_W'(w);
+
+    always_ff @(posedge clk) begin
+      if (rst_core) begin
+        bank_a_q[w] <= DEFAULTS[w];
+      end else if (copy_we && active_bank && copy_index == INDEX) begin
+        bank_a_q[w] <= copy_word;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_core) begin
+        bank_b_q[w] <= DEFAULTS[w];
+      end else if (copy_we && !active_bank && copy_index == INDEX) begin
+        bank_b_q[w] <= copy_word;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rst_core) begin
-      bank_b <= CFG_DEFAULT;
-    end else if (copy_we && !active_bank) begin
-      bank_b <= dpf_cfg_write(bank_b, copy_index, copy_word);
-    end
-  end
+  assign bank_a = bank_a_q & MASKS;
+  assign bank_b = bank_b_q & MASKS;
 
-  assign live_word = active_bank ? dpf_cfg_read(bank_b, live_index) : dpf_cfg_read(bank_a, live_index);
+  assign live_word = active_bank ? bank_b[live_index] : bank_a[live_index];
 
 endmodule

@@ -3,7 +3,8 @@
 // Software fills the shadow bank over APB and commits it, and the commit engine copies it into the inactive live bank
 // and flips the active bank at the next orbit boundary when the CRC matches. The flip is registered at the end of the
 // cycle before the boundary slot start, so the event starting at the boundary is the first one to take the new bank
-// and epoch. Both live banks are plain registers that the datapath reads in parallel.
+// and epoch. Both live banks are plain registers that the datapath reads in parallel. The register file and the
+// engine are the common units, and this module gives them the Dahlia-PF word layout, counters and interrupt sources.
 module dpf_config
   import dpf_pkg::*;
 #(
@@ -38,6 +39,32 @@ module dpf_config
     dpf_cfg_if.source  cfg
 );
 
+  function automatic int unsigned counter_slot(input logic [APB_ADDR_W-1:0] address);
+    logic [APB_ADDR_W-1:0] slot;
+    slot = (address - APB_ADDR_W'(REG_CNT_EVENTS)) >> 2;
+    return 32'(slot);
+  endfunction
+
+  localparam logic [31:0] BUILD0 = {8'(N_MU), 8'(N_EM), 8'(N_HAD), 8'(N_TRK)};
+  localparam logic [31:0] BUILD1 = {4'd0, 12'(ORBIT_BX), 8'(N_OUT), 8'(N_REGIONS)};
+  localparam logic [CFG_WORDS-1:0][31:0] CFG_DEFAULTS = dpf_cfg_words(dpf_cfg_default(N_REGIONS));
+  localparam logic [CFG_WORDS-1:0][31:0] CFG_MASKS = dpf_cfg_masks();
+
+  // Counters, one per word from 0x040
+  localparam int unsigned N_COUNTERS = counter_slot(REG_CNT_BOUNDARY) + 1;
+  localparam int unsigned CNT_EVENTS = counter_slot(REG_CNT_EVENTS);
+  localparam int unsigned CNT_DROPS = counter_slot(REG_CNT_DROPS);
+  localparam int unsigned CNT_OUTSIDE = counter_slot(REG_CNT_OUTSIDE);
+  localparam int unsigned CNT_REGZ_TRUNC = counter_slot(REG_CNT_REGZ_TRUNC);
+  localparam int unsigned CNT_REGION_TRUNC = counter_slot(REG_CNT_REGION_TRUNC);
+  localparam int unsigned CNT_SECTOR_TRUNC = counter_slot(REG_CNT_SECTOR_TRUNC);
+  localparam int unsigned CNT_PILEUP = counter_slot(REG_CNT_PILEUP);
+  localparam int unsigned CNT_TIMING = counter_slot(REG_CNT_TIMING);
+  localparam int unsigned CNT_APPLIED = counter_slot(REG_CNT_APPLIED);
+  localparam int unsigned CNT_REJECTED = counter_slot(REG_CNT_REJECTED);
+  localparam int unsigned CNT_LINK = counter_slot(REG_CNT_LINK_BASE);
+  localparam int unsigned CNT_BOUNDARY = counter_slot(REG_CNT_BOUNDARY);
+
   dpf_commit_phase_e phase;
   logic active_bank;
   logic [EPOCH_W-1:0] epoch;
@@ -46,20 +73,55 @@ module dpf_config
   logic commit_applied;
   logic commit_rejected;
   logic commit_start;
-  dpf_cfg_t shadow;
+  logic [CFG_WORDS-1:0][31:0] shadow;
   logic [31:0] expected_crc;
   logic [CFG_ADDR_W-1:0] live_index;
   logic [31:0] live_word;
-  dpf_cfg_t bank_a;
-  dpf_cfg_t bank_b;
+  logic [CFG_WORDS-1:0][31:0] bank_a;
+  logic [CFG_WORDS-1:0][31:0] bank_b;
+  logic [IRQ_W-1:0] irq_set;
+  logic [N_COUNTERS-1:0][COUNT_W-1:0] counter_increment;
+
+  // Interrupt sources
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_APPLIED] = commit_applied;
+    irq_set[IRQ_REJECTED] = commit_rejected;
+    irq_set[IRQ_LINK] = stat.event_done && (stat.tag.link_flags != '0);
+    irq_set[IRQ_TIMING] = stat.event_done && stat.tag.timing_err;
+  end
+
+  // Counter increments
+  always_comb begin
+    counter_increment = '0;
+    if (stat.event_done) begin
+      counter_increment[CNT_EVENTS] = COUNT_W'(1);
+      counter_increment[CNT_DROPS] = stat.causes.drops;
+      counter_increment[CNT_OUTSIDE] = stat.causes.outside;
+      counter_increment[CNT_REGZ_TRUNC] = stat.causes.regz_trunc;
+      counter_increment[CNT_REGION_TRUNC] = stat.causes.region_trunc;
+      counter_increment[CNT_SECTOR_TRUNC] = stat.causes.sector_trunc;
+      counter_increment[CNT_PILEUP] = stat.causes.pileup;
+      counter_increment[CNT_BOUNDARY] = stat.causes.boundary;
+      for (int unsigned l = 0; l < N_LINKS; l++) begin
+        counter_increment[CNT_LINK+l] = COUNT_W'(stat.tag.link_flags[3*l+:3] != 3'd0);
+      end
+    end
+    counter_increment[CNT_TIMING]   = COUNT_W'(tim.marker_err);
+    counter_increment[CNT_APPLIED]  = COUNT_W'(commit_applied);
+    counter_increment[CNT_REJECTED] = COUNT_W'(commit_rejected);
+  end
 
   dpf_apb_regs #(
-      .N_REGIONS(N_REGIONS),
-      .N_TRK(N_TRK),
-      .N_HAD(N_HAD),
-      .N_EM(N_EM),
-      .N_MU(N_MU),
-      .ORBIT_BX(ORBIT_BX)
+      .ADDR_W(APB_ADDR_W),
+      .WORDS(CFG_WORDS),
+      .BLOCK_ID(BLOCK_ID),
+      .BUILD0(BUILD0),
+      .BUILD1(BUILD1),
+      .N_COUNTERS(N_COUNTERS),
+      .INC_W(COUNT_W),
+      .DEFAULTS(CFG_DEFAULTS),
+      .MASKS(CFG_MASKS)
   ) u_regs (
       .clk(clk),
       .rst_core(rst_core),
@@ -76,18 +138,13 @@ module dpf_config
       .irq(irq),
       .locked(tim.locked),
       .id_learned(stat.id_learned),
-      .marker_err(tim.marker_err),
-      .event_done(stat.event_done),
-      .event_link_flags(stat.tag.link_flags),
-      .event_timing_err(stat.tag.timing_err),
-      .event_causes(stat.causes),
+      .irq_set(irq_set),
+      .counter_increment(counter_increment),
       .phase(phase),
       .active_bank(active_bank),
       .epoch(epoch),
       .rejected(rejected),
       .last_crc(last_crc),
-      .commit_applied(commit_applied),
-      .commit_rejected(commit_rejected),
       .commit_start(commit_start),
       .shadow(shadow),
       .expected_crc(expected_crc),
@@ -96,7 +153,10 @@ module dpf_config
   );
 
   dpf_commit_engine #(
-      .N_REGIONS(N_REGIONS)
+      .WORDS(CFG_WORDS),
+      .ADDR_W(CFG_ADDR_W),
+      .DEFAULTS(CFG_DEFAULTS),
+      .MASKS(CFG_MASKS)
   ) u_engine (
       .clk(clk),
       .rst_core(rst_core),
@@ -121,8 +181,9 @@ module dpf_config
       .bank_b(bank_b)
   );
 
-  assign cfg.bank[0] = bank_a;
-  assign cfg.bank[1] = bank_b;
+  // Decoded live banks
+  assign cfg.bank[0] = dpf_cfg_decode(bank_a);
+  assign cfg.bank[1] = dpf_cfg_decode(bank_b);
   assign cfg.active_bank = active_bank;
   assign cfg.epoch = epoch;
 

@@ -252,8 +252,11 @@ package dpf_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_REJECTED = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_LINK_BASE = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_BOUNDARY = 12'h07C;
+  // The register file places the windows from its address width, so only software and the testbenches read these.
+  /* verilator lint_off UNUSEDPARAM */
   localparam logic [APB_ADDR_W-1:0] SHADOW_BASE = 12'h400;
   localparam logic [APB_ADDR_W-1:0] LIVE_BASE = 12'h800;
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [31:0] BLOCK_ID = 32'h4450_4601;
 
@@ -384,66 +387,61 @@ package dpf_pkg;
     return word;
   endfunction
 
-  // Configuration word written into a bank (unused bits are dropped)
-  function automatic dpf_cfg_t dpf_cfg_write(input dpf_cfg_t cfg, input logic [CFG_ADDR_W-1:0] index,
-                                             input logic [31:0] word);
-    dpf_cfg_t next;
-    int unsigned idx;
-    int unsigned r;
-    next = cfg;
-    idx = int'(index);
-    if (idx == CW_HALO) begin
-      next.halo_eta = word[7:0];
-      next.halo_phi = word[15:8];
-    end else if (idx == CW_CONE_MU) begin
-      next.cone_mu = word[CONE_W-1:0];
-    end else if (idx == CW_CONE_EM) begin
-      next.cone_em = word[CONE_W-1:0];
-    end else if (idx == CW_CONE_HAD) begin
-      next.cone_had = word[CONE_W-1:0];
-    end else if (idx == CW_VTX_PT) begin
-      next.vtx_pt_min = word[15:0];
-      next.vtx_pt_max = word[31:16];
-    end else if (idx == CW_VTX_SEL) begin
-      next.vtx_qual_min = word[3:0];
-      next.vtx_window = word[7:4];
-    end else if (idx == CW_DZ_CUT) begin
-      next.dz_cut = word[Z0_W-1:0];
-    end else if (idx == CW_PU_CONE) begin
-      next.cone_pu = word[CONE_W-1:0];
-      next.dr2_min = word[16+:CONE_W];
-    end else if (idx == CW_ALPHA_FLOOR) begin
-      next.alpha_floor = word[15:0];
-    end else if (idx == CW_MIN_WPT) begin
-      next.min_wpt = word[15:0];
-    end else if (idx >= CW_REGION_BASE && idx < CW_REGION_BASE + 4 * MAX_REGIONS) begin
-      r = (idx - CW_REGION_BASE) / 4;
-      case ((idx - CW_REGION_BASE) % 4)
-        0: begin
-          next.region[r].eta_lo = word[9:0];
-          next.region[r].eta_hi = word[25:16];
-        end
-        1: begin
-          next.region[r].phi_lo = word[9:0];
-          next.region[r].phi_hi = word[25:16];
-        end
-        2: begin
-          next.region[r].median = word[15:0];
-          next.region[r].inv_rms = word[31:16];
-        end
-        default: ;
-      endcase
-    end else if (idx >= CW_RES_HAD_BASE && idx < CW_RES_EM_BASE) begin
-      next.res_had[2*(idx-CW_RES_HAD_BASE)] = word[15:0];
-      next.res_had[2*(idx-CW_RES_HAD_BASE)+1] = word[31:16];
-    end else if (idx >= CW_RES_EM_BASE && idx < CW_WEIGHT_BASE) begin
-      next.res_em[2*(idx-CW_RES_EM_BASE)] = word[15:0];
-      next.res_em[2*(idx-CW_RES_EM_BASE)+1] = word[31:16];
-    end else if (idx >= CW_WEIGHT_BASE) begin
-      next.weight[2*(idx-CW_WEIGHT_BASE)] = word[WEIGHT_W-1:0];
-      next.weight[2*(idx-CW_WEIGHT_BASE)+1] = word[16+:WEIGHT_W];
+  // Words of a bank as read back
+  function automatic logic [CFG_WORDS-1:0][31:0] dpf_cfg_words(input dpf_cfg_t cfg);
+    logic [CFG_WORDS-1:0][31:0] words;
+    for (int unsigned i = 0; i < CFG_WORDS; i++) begin
+      words[i] = dpf_cfg_read(cfg, CFG_ADDR_W'(i));
     end
-    return next;
+    return words;
   endfunction
+
+  // Bits that exist in each word
+  function automatic logic [CFG_WORDS-1:0][31:0] dpf_cfg_masks();
+    dpf_cfg_t cfg;
+    cfg = '1;
+    return dpf_cfg_words(cfg);
+  endfunction
+
+  // Bank decode from its words, wiring only
+  // Bits that do not exist are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dpf_cfg_t dpf_cfg_decode(input logic [CFG_WORDS-1:0][31:0] words);
+    dpf_cfg_t cfg;
+    cfg.halo_eta = words[CW_HALO][7:0];
+    cfg.halo_phi = words[CW_HALO][15:8];
+    cfg.cone_mu = words[CW_CONE_MU][CONE_W-1:0];
+    cfg.cone_em = words[CW_CONE_EM][CONE_W-1:0];
+    cfg.cone_had = words[CW_CONE_HAD][CONE_W-1:0];
+    cfg.vtx_pt_min = words[CW_VTX_PT][15:0];
+    cfg.vtx_pt_max = words[CW_VTX_PT][31:16];
+    cfg.vtx_qual_min = words[CW_VTX_SEL][3:0];
+    cfg.vtx_window = words[CW_VTX_SEL][7:4];
+    cfg.dz_cut = words[CW_DZ_CUT][Z0_W-1:0];
+    cfg.cone_pu = words[CW_PU_CONE][CONE_W-1:0];
+    cfg.dr2_min = words[CW_PU_CONE][16+:CONE_W];
+    cfg.alpha_floor = words[CW_ALPHA_FLOOR][15:0];
+    cfg.min_wpt = words[CW_MIN_WPT][15:0];
+    for (int unsigned r = 0; r < MAX_REGIONS; r++) begin
+      cfg.region[r].eta_lo = words[CW_REGION_BASE+4*r][9:0];
+      cfg.region[r].eta_hi = words[CW_REGION_BASE+4*r][25:16];
+      cfg.region[r].phi_lo = words[CW_REGION_BASE+4*r+1][9:0];
+      cfg.region[r].phi_hi = words[CW_REGION_BASE+4*r+1][25:16];
+      cfg.region[r].median = words[CW_REGION_BASE+4*r+2][15:0];
+      cfg.region[r].inv_rms = words[CW_REGION_BASE+4*r+2][31:16];
+    end
+    for (int unsigned j = 0; j < RES_ENTRIES / 2; j++) begin
+      cfg.res_had[2*j] = words[CW_RES_HAD_BASE+j][15:0];
+      cfg.res_had[2*j+1] = words[CW_RES_HAD_BASE+j][31:16];
+      cfg.res_em[2*j] = words[CW_RES_EM_BASE+j][15:0];
+      cfg.res_em[2*j+1] = words[CW_RES_EM_BASE+j][31:16];
+    end
+    for (int unsigned j = 0; j < WEIGHT_ENTRIES / 2; j++) begin
+      cfg.weight[2*j] = words[CW_WEIGHT_BASE+j][WEIGHT_W-1:0];
+      cfg.weight[2*j+1] = words[CW_WEIGHT_BASE+j][16+:WEIGHT_W];
+    end
+    return cfg;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

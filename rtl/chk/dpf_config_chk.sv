@@ -21,9 +21,9 @@ module dpf_config_chk
     input dpf_commit_phase_e phase,
     input logic active_bank,
     input logic [EPOCH_W-1:0] epoch,
-    input dpf_cfg_t shadow,
-    input dpf_cfg_t bank_a,
-    input dpf_cfg_t bank_b
+    input logic [CFG_WORDS-1:0][31:0] shadow,
+    input logic [CFG_WORDS-1:0][31:0] bank_a,
+    input logic [CFG_WORDS-1:0][31:0] bank_b
 );
 
   localparam int unsigned ORBIT_CYCLES = ORBIT_BX * BX_CYCLES;
