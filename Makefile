@@ -10,19 +10,25 @@ PYTHON ?= python3
 # Shipped builds: name:regions:tracks
 BUILDS := default:6:24 r4:4:24 r5:5:24 r7:7:24 r8:8:24 r9:9:24 t16:6:16 t32:6:32
 
+# Track finder builds: tf_name:n_qpt:n_phi:n_stubs
+TF_BUILDS := tf_default:16:32:64 tf_q8:8:32:64 tf_q32:32:32:64 tf_p16:16:16:64 tf_p64:16:64:64 tf_s16:16:32:16
+
 .PHONY: all lint test elab tables unit top weight regs model-test coverage formal mutants synth pnr gl clean
 
 all: lint test elab
 
 tables:
 	$(PYTHON) scripts/gen_tables.py rtl/dpf_tables_pkg.sv
-	git diff --exit-code rtl/dpf_tables_pkg.sv
+	$(PYTHON) scripts/gen_tf_tables.py rtl/dpf_tf_tables_pkg.sv
+	git diff --exit-code rtl/dpf_tables_pkg.sv rtl/dpf_tf_tables_pkg.sv
 
 lint:
-	scripts/lint.sh $(BUILD)/results/lint $(BUILDS)
+	scripts/lint.sh $(BUILD)/results/lint $(BUILDS) $(TF_BUILDS)
 
+# The track finder's stub store reads unroll past slang's default limit of 4,000 loop iterations
 elab:
 	scripts/elab.sh $(BUILD)/elab
+	ELAB_SLANG_OPTIONS="--unroll-limit 65536" scripts/elab.sh $(BUILD)/elab_tf dpf_tf_top rtl/dpf_tf.f
 
 regs:
 	dv/tests/regs/run.sh
