@@ -2,5 +2,8 @@
 rtl/chk/dpf_timing_chk.sv
 rtl/chk/dpf_tf_config_chk.sv
 rtl/chk/dpf_tf_fit_chk.sv
+rtl/chk/dpf_tf_hough_chk.sv
 rtl/chk/dpf_tf_output_chk.sv
+rtl/chk/dpf_tf_readout_chk.sv
 rtl/chk/dpf_tf_status_chk.sv
+rtl/chk/dpf_tf_stub_store_chk.sv
