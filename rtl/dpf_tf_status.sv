@@ -28,6 +28,7 @@ module dpf_tf_status
   // Events between the tag and the frame start: at most three, so four entries
   localparam int unsigned ENTRIES = 4;
   localparam int unsigned PTR_W = $clog2(ENTRIES);
+  // The countdown ends in S + 197, two cycles before the header leaves
   localparam int unsigned HOLD = HEADER_CYCLE - FRONT_STAT_CYCLE - 3;
   localparam int unsigned HOLD_W = $clog2(HOLD + 1);
 
