@@ -45,6 +45,9 @@ module dpf_tf_format
   localparam logic [N_W-1:0] N_MAX = N_W'(65536);
   localparam logic [A_W-1:0] A_MAX = A_W'(32767);
   localparam int unsigned ASINH_SPLIT = 8192;
+  localparam int unsigned ASINH_W = 9;
+  localparam int unsigned PART = 256;
+  localparam int unsigned RECIP_PART = 128;
 
   // Output word fields but quality, ready at stage FIELD_STAGE
   typedef struct packed {
@@ -86,6 +89,9 @@ module dpf_tf_format
   logic t_neg_q[1:3];
   logic [A_W-1:0] a;
   logic [9:0] eta_index_q;
+  logic [ASINH_W-1:0] asinh_lo_part[4];
+  logic [ASINH_W-1:0] asinh_hi_part[3];
+  logic [RECIP_W-1:0] recip_part[2];
   logic eta_high_q;
   logic [8:0] eta_mag_q;
   logic [ETA_W-1:0] eta_q[4:FIELD_STAGE];
@@ -131,6 +137,23 @@ module dpf_tf_format
     for (int k = 2; k <= FIELD_STAGE; k++) z0_field_q[k] <= z0_field_q[k-1];
   end
 
+  // The tables are read in parts of at most 256 entries, because synthesis turns each into a ROM and stops on a
+  // ROM above 4,096 bits
+  for (genvar k = 0; k < 4; k++) begin : gen_asinh_lo
+    localparam logic [PART-1:0][ASINH_W-1:0] TABLE = dpf_tf_tables_pkg::ASINH_LO[PART*k+:PART];
+    assign asinh_lo_part[k] = TABLE[eta_index_q[7:0]];
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : gen_asinh_hi
+    localparam logic [PART-1:0][ASINH_W-1:0] TABLE = dpf_tf_tables_pkg::ASINH_HI[PART*k+:PART];
+    assign asinh_hi_part[k] = TABLE[eta_index_q[7:0]];
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : gen_recip
+    localparam logic [RECIP_PART-1:0][RECIP_W-1:0] TABLE = dpf_tf_tables_pkg::RECIP[RECIP_PART*k+:RECIP_PART];
+    assign recip_part[k] = TABLE[recip_index_q[6:0]];
+  end
+
   // pT: |x_fit| clamped to 65536 and its leading one
   always_ff @(posedge clk) begin
     x_mag_q <= x_fit < 0 ? X_FIT_W'(-x_fit) : X_FIT_W'(x_fit);
@@ -161,7 +184,7 @@ module dpf_tf_format
 
   always_ff @(posedge clk) begin
     recip_index_q <= below_lead;
-    recip_q <= dpf_tf_tables_pkg::RECIP[recip_index_q];
+    recip_q <= recip_part[recip_index_q[7]];
     if (zero_q[4] || recip_shifted > RECIP_W'(16'hffff)) pt_q[5] <= 16'hffff;
     else pt_q[5] <= recip_shifted[PT_W-1:0];
     for (int k = 6; k <= FIELD_STAGE; k++) pt_q[k] <= pt_q[k-1];
@@ -179,7 +202,7 @@ module dpf_tf_format
     eta_high_q <= a >= A_W'(ASINH_SPLIT);
     eta_index_q <= a >= A_W'(ASINH_SPLIT) ? 10'((a >> 5) - A_W'(ASINH_SPLIT / 32)) : 10'(a >> 3);
 
-    eta_mag_q <= eta_high_q ? dpf_tf_tables_pkg::ASINH_HI[eta_index_q] : dpf_tf_tables_pkg::ASINH_LO[eta_index_q];
+    eta_mag_q <= eta_high_q ? asinh_hi_part[eta_index_q[9:8]] : asinh_lo_part[eta_index_q[9:8]];
     eta_q[4] <= t_neg_q[3] ? -ETA_W'(eta_mag_q) : ETA_W'(eta_mag_q);
     for (int k = 5; k <= FIELD_STAGE; k++) eta_q[k] <= eta_q[k-1];
   end
