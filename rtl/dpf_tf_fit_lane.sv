@@ -1,8 +1,8 @@
-// Fitter and formatter of one readout lane, one candidate a cycle, FIT_LAT cycles from candidate to result.
-// Cycle 0 is the candidate on cand and its stub fetch, and the stubs meet the registered candidate at cycle 1.
-// Residuals and stub selection run from cycle 1 to 11, the weighted sums and the fitted point from 11 to 18, and
-// chi-squared with the cuts and the duplicate test from 18 to 28 while the formatter builds the word by cycle 29.
-// A delay line pads the outcome and word to FIT_LAT, and the candidate context travels in a delay line of its own.
+// Fitter and formatter of one readout lane, one candidate a cycle and FIT_LAT cycles from candidate to result.
+// The stub fetch leaves in the candidate's cycle 0, and the stubs meet the registered candidate at cycle 1.
+// Residuals and stub selection take cycles 1 to 11, the weighted sums and the fitted point 11 to 18, and
+// chi-squared with the cuts and the duplicate test 18 to 28, while the formatter has the word at cycle 29.
+// A delay line pads the result to FIT_LAT, and the candidate context travels alongside in a delay line of its own.
 module dpf_tf_fit_lane
   import dpf_tf_pkg::*;
 #(
