@@ -90,9 +90,10 @@ quietly without covering its case.
        relearn after four slots, a single slot off and a broken run
    * - ``marker_errors``
      - missing, extra and misplaced markers, the timing flag, CNT_TIMING and IRQ_STATUS bit 3
-   * - ``commits``
-     - 200 commits (about one in ten with a bad CRC) that each change the sector phi and chi2_cut under steady
-       traffic, so every event is compared with the model under its own epoch and a mixed event cannot match
+   * - ``commits_a`` to ``commits_h``
+     - 200 commits in eight runs of 25 (about one in ten with a bad CRC), each changing the sector phi and chi2_cut
+       under steady traffic, so every event is compared with the model under its own epoch and a mixed event cannot
+       match
    * - ``commit_bad_crc``
      - a COMMIT with a wrong CRC written while four events are in flight, then a good one
    * - ``commit_races``

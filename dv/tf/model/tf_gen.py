@@ -603,9 +603,9 @@ def marker_errors(sc):
     return check
 
 
-def commits(sc, count=50):
+def commits(sc, count=25):
     """Back-to-back commits, each changing the sector phi and the cuts, under steady traffic. The 200 commits are
-    run as four tests of 50 with their own seeds, so each run stays short."""
+    run as eight tests of 25 with their own seeds, so each run stays short."""
     sc.start()
     r = sc.rng
     cycle = sc.slot_start(0)
@@ -761,7 +761,7 @@ def resets(sc):
 SCENARIOS = {f.__name__: f for f in (full_occupancy, full_tracks, empty, single_tracks, pileup, dense_jets, edges,
                                      cell_three, residual_ties, cell_edge_fit, cuts_exact, link_errors, id_learning,
                                      marker_errors, commit_bad_crc, commit_races, resets)}
-for part in "abcd":
+for part in "abcdefgh":
     SCENARIOS["commits_" + part] = commits
 
 
