@@ -641,6 +641,13 @@ is zlib's crc32 of that byte string. LAST_CRC holds the result of the last copy.
 Flips are therefore at least one orbit apart, the copy never writes a bank that an event in flight uses, and an
 event never sees two configurations.
 
+The phases have exact cycles. A COMMIT accepted in cycle t starts the drain in cycle t + 1. The in-flight count of a
+bank rises in the cycle after the slot start of an event that takes it and falls in the cycle after the event's last
+output word. The drain ends in the first cycle c >= t + 1 in which the count of the inactive bank is 0, and the words
+are copied in cycles c + 1 to c + 256. The decision falls in the first cycle at or after c + 256 that is the cycle
+before the slot start of an orbit boundary (S - 1). LAST_CRC takes the CRC of the copy in the cycle after its last
+word.
+
 Registers
 ---------
 
@@ -849,7 +856,8 @@ Resets
        is high.
 
 An aborted commit leaves its partly written inactive bank unused. It is overwritten by the next copy. An aborted
-commit changes neither LAST_CRC, COMMITS_REJECTED nor IRQ_STATUS. A core reset clears LAST_CRC and STATUS bit 6, and
+commit changes neither COMMITS_REJECTED nor IRQ_STATUS, and it changes LAST_CRC only when it is aborted in its orbit
+wait, after its copy has finished. A core reset clears LAST_CRC and STATUS bit 6, and
 an APB reset leaves both alone.
 
 The first cycle after either reset accepts an APB transfer and a link word. A link word in that cycle is ignored
