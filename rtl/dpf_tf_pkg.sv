@@ -49,7 +49,6 @@ package dpf_tf_pkg;
 
   // Fixed-point widths of the fit
   localparam int unsigned FIT_W = 16;
-  localparam int unsigned X_W = 17;
   localparam int unsigned CHI2_W = 24;
   localparam int unsigned CHI2_TERM_MAX = (1 << 20) - 1;
   localparam int unsigned SHIFT_W = 5;
@@ -141,7 +140,7 @@ package dpf_tf_pkg;
   // APB register map (byte addresses of the block-specific registers)
   localparam int unsigned TF_APB_ADDR_W = 13;
   localparam logic [31:0] TF_BLOCK_ID = 32'h4450_5401;
-  localparam int unsigned TF_N_COUNTERS = 18;
+  localparam int unsigned TF_N_COUNTERS = 17;
   localparam int unsigned TF_INC_W = 16;
   localparam int unsigned TC_EVENTS = 0;
   localparam int unsigned TC_DROPPED = 1;
@@ -187,7 +186,9 @@ package dpf_tf_pkg;
   // Reset value of both live banks and the shadow bank
   function automatic logic [TF_CFG_WORDS-1:0][31:0] dpf_tf_cfg_defaults(input int unsigned n_qpt);
     logic [TF_CFG_WORDS-1:0][31:0] words;
-    words = '0;
+    for (int unsigned i = 0; i < TF_CFG_WORDS; i++) begin
+      words[i] = '0;
+    end
     words[TW_KR] = 32'd6088;
     words[TW_R_T] = 32'd1160;
     words[TW_X_STEP] = 32'((131072 + 3 * n_qpt / 2) / (3 * n_qpt));

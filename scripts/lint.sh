@@ -8,17 +8,13 @@ shift
 files=$(scripts/filelist.sh rtl/dpf.f rtl/dpf_chk.f | tr '\n' ' ')
 tf_files=$(scripts/filelist.sh rtl/dpf_tf.f rtl/dpf_tf_chk.f | tr '\n' ' ')
 
-# The track finder's configuration defaults fill 512 words (16,384 bits) from '0, which Verilator takes for a
-# replication above its default limit of 8,192 bits.
-tf_verilator="--replication-limit 16384 scripts/dpf_tf_lint.vlt"
-
 # Largest builds first
 for spec in "$@"; do
   if [[ $spec == tf_* ]]; then
     IFS=: read -r name qpt phi stubs <<<"$spec"
     params="N_QPT=$qpt N_PHI=$phi N_STUBS=$stubs"
     echo "$((qpt * phi / 4)) verilator_$name - verilator --lint-only -Wall --timing --top-module dpf_tf_top" \
-      "$tf_verilator ${params//N_/-GN_} $tf_files"
+      "${params//N_/-GN_} $tf_files"
     echo "0 slang_$name - slang --quiet --top dpf_tf_top ${params//N_/-G N_} $tf_files"
   else
     IFS=: read -r name regions tracks <<<"$spec"
