@@ -63,7 +63,7 @@ quietly without covering its case.
      - a commit that turns off the duplicate removal and both cuts, then back-to-back events with 64 stubs per link
        and 64 kept tracks on each lane in at least 20 events
    * - ``empty``
-     - count-0 headers, silent links and slots, single stray stubs
+     - count-0 headers, silent links and slots, a few stubs on a single link
    * - ``single_tracks``
      - one track per event under the software configuration, with at least 80 % found
    * - ``pileup``
