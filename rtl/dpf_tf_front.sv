@@ -146,6 +146,9 @@ module dpf_tf_front
   end
 
   // Lane input
+  // Words are taken only from lanes.first to lanes.last, so a partial event seen after a reset is dropped.
+  logic receiving_q;
+  logic [N_LAYERS-1:0] accepted;
   logic [N_LAYERS-1:0] kept;
   logic [N_LAYERS-1:0] excess;
   logic [N_LAYERS-1:0] kept_q;
@@ -153,19 +156,27 @@ module dpf_tf_front
   dpf_tf_stub_t [N_LAYERS-1:0] stub_q;
   logic [N_LAYERS-1:0][STUB_BEND_W-1:0] bend_q;
 
+  assign accepted = (lanes.first || receiving_q) ? lanes.valid : '0;
+
   if (N_STUBS >= MAX_LINK_OBJ) begin : g_keep_all
-    assign kept   = lanes.valid;
+    assign kept   = accepted;
     assign excess = '0;
   end else begin : g_keep_some
-    assign kept   = (lanes.index < STUB_ID_W'(N_STUBS)) ? lanes.valid : '0;
-    assign excess = (lanes.index < STUB_ID_W'(N_STUBS)) ? '0 : lanes.valid;
+    assign kept   = (lanes.index < STUB_ID_W'(N_STUBS)) ? accepted : '0;
+    assign excess = (lanes.index < STUB_ID_W'(N_STUBS)) ? '0 : accepted;
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      kept_q   <= '0;
+      receiving_q <= 1'b0;
+      kept_q <= '0;
       excess_q <= '0;
     end else begin
+      if (lanes.first) begin
+        receiving_q <= 1'b1;
+      end else if (lanes.last) begin
+        receiving_q <= 1'b0;
+      end
       kept_q   <= kept;
       excess_q <= 3'($countones(excess));
     end

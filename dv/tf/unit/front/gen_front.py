@@ -37,6 +37,7 @@ class Builder:
         self.banks = [tf_model.default_words(args.qpt), tf_model.software_words(args.qpt, args.phi)]
         self.configs = None
         self.events = []
+        self.resets = []
         self.cycle = 20
 
     def bank_fields(self, bank):
@@ -56,6 +57,13 @@ class Builder:
         self.cycle += gap * SLOT
         self.events.append({"first": self.cycle, "bank": bank, "stubs": stubs})
         self.cycle += SLOT
+
+    def reset(self, offset, length):
+        """A core reset offset cycles after the last event's lanes.first, during its readout. The event builder
+        sends no event whose lane window meets the reset, so the next event follows after it."""
+        start = self.events[-1]["first"] + offset
+        self.resets.append((start, start + length))
+        self.cycle = max(self.cycle, start + length + self.rng.randint(1, 40))
 
     def empty(self):
         return [[] for _ in range(N_LAYERS)]
@@ -170,6 +178,16 @@ class Builder:
             stubs[layer] = [self.random_stub(layer) for _ in range(max(0, n_stubs - 2))]
         self.add(stubs, 1, gap=2)
 
+        # Core resets during a readout and just before the counts leave
+        for offset, length in ((75, 3), (142, 1)):
+            stubs = self.empty()
+            self.tracks(stubs, 0, 80, (-self.x_max(0), self.x_max(0)), (-131072, 131071))
+            for layer in range(N_LAYERS):
+                stubs[layer] = stubs[layer][:MAX_OBJ]
+            self.add(stubs, 0)
+            self.add(self.random_event(30), 1)
+            self.reset(offset, length)
+
         # More random events, a few sparse and a few jets
         for _ in range(self.args.random):
             bank = rng.randint(0, 1)
@@ -186,6 +204,8 @@ class Builder:
         end = self.cycle + 200
         with open(path, "w") as f:
             f.write(f"P {self.n_qpt} {self.n_phi} {self.args.stubs} {end}\n")
+            for start, stop in self.resets:
+                f.write(f"R {start} {stop}\n")
             for bank in (0, 1):
                 for index, word in enumerate(self.banks[bank]):
                     f.write(f"K {bank} {index} {word:x}\n")

@@ -72,6 +72,8 @@ module tb_front
   always #5 clk = ~clk;
 
   event_t events[$];
+  int reset_from[$];
+  int reset_to[$];
   cand_t expected[$][N_LANES][$];
   logic [TF_CFG_WORDS-1:0][31:0] bank_words[2];
   int end_cycle;
@@ -86,6 +88,28 @@ module tb_front
   function automatic void fail(input int cycle, input string text);
     failed++;
     if (failed <= MAX_REPORTS) $display("FAIL cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic bit in_reset(input int cycle);
+    foreach (reset_from[i]) if (cycle >= reset_from[i] && cycle < reset_to[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A core reset loses every event in flight, so an event's outputs are expected only up to the first reset
+  // that meets it
+  function automatic int cut_of(input int e);
+    int cut;
+    cut = events[e].first_cycle + STAT_DELAY + 1;
+    foreach (reset_from[i]) begin
+      if (reset_from[i] <= events[e].first_cycle + STAT_DELAY && reset_to[i] > events[e].first_cycle &&
+          reset_from[i] < cut)
+        cut = reset_from[i];
+    end
+    return cut;
+  endfunction
+
+  function automatic bit lost(input int e);
+    return cut_of(e) <= events[e].first_cycle + STAT_DELAY;
   endfunction
 
   function automatic string cand_text(input cand_t cand);
@@ -129,6 +153,11 @@ module tb_front
         code = $fscanf(fd, "%d %d %h", v[0], v[1], word);
         if (code != 3 || v[0] > 1 || v[1] >= int'(TF_CFG_WORDS)) $fatal(1, "stimulus: bad K line");
         bank_words[v[0]][v[1]] = word[31:0];
+      end else if (kind == "R") begin
+        code = $fscanf(fd, "%d %d", v[0], v[1]);
+        if (code != 2 || v[1] <= v[0]) $fatal(1, "stimulus: bad R line");
+        reset_from.push_back(v[0]);
+        reset_to.push_back(v[1]);
       end else if (kind == "E") begin
         code = $fscanf(fd, "%d %d", v[0], v[1]);
         if (code != 2) $fatal(1, "stimulus: bad E line");
@@ -309,7 +338,7 @@ module tb_front
 
     // Start exactly READOUT_START after the slot start
     e = -1;
-    foreach (events[i]) if (events[i].first_cycle + START_DELAY == cycle) e = i;
+    foreach (events[i]) if (events[i].first_cycle + START_DELAY == cycle && cycle < cut_of(i)) e = i;
     if (e >= 0) begin
       if (start !== 1'b1) fail(cycle, $sformatf("lane %0d: no start for event %0d", lane, e));
       else passed++;
@@ -420,7 +449,7 @@ module tb_front
   function automatic void check_counts(input int cycle);
     int e;
     e = -1;
-    foreach (events[i]) if (events[i].first_cycle + STAT_DELAY == cycle) e = i;
+    foreach (events[i]) if (events[i].first_cycle + STAT_DELAY == cycle && !lost(i)) e = i;
     if (e < 0) begin
       if (front.valid !== 1'b0) fail(cycle, "front.valid where no event ends");
       return;
@@ -512,7 +541,7 @@ module tb_front
     for (int cycle = 0; cycle <= end_cycle; cycle++) begin
       @(posedge clk);
       #1;
-      rst = cycle < 8;
+      rst = cycle < 8 || in_reset(cycle);
       drive_lanes(cycle);
       for (int k = 0; k < int'(N_LANES); k++) begin
         fetch_check[k]  = fetch_driven[k];
@@ -521,7 +550,9 @@ module tb_front
         fetch_request[k].valid = 1'b0;
       end
       @(negedge clk);
-      if (!rst) begin
+      if (rst) begin
+        lane_event = '{-1, -1};
+      end else begin
         for (int k = 0; k < int'(N_LANES); k++) begin
           check_fetch(cycle, k);
           check_cand(cycle, k);
@@ -531,7 +562,8 @@ module tb_front
     end
 
     foreach (events[e]) begin
-      if (events[e].first_cycle + STAT_DELAY > end_cycle) fail(end_cycle, $sformatf("event %0d not finished", e));
+      if (events[e].first_cycle + STAT_DELAY > end_cycle && !lost(e))
+        fail(end_cycle, $sformatf("event %0d not finished", e));
     end
     $display("tb_front: %0d candidates sent, %0d truncated lanes, %0d cell overflows, %0d excess stubs", total_sent,
              truncated_lanes, total_overflow, total_excess);
