@@ -1,6 +1,7 @@
 // Bound checker modules
 rtl/chk/dpf_config_chk.sv
 rtl/chk/dpf_event_builder_chk.sv
+rtl/chk/dpf_link_rx_chk.sv
 rtl/chk/dpf_linker_chk.sv
 rtl/chk/dpf_output_chk.sv
 rtl/chk/dpf_puppi_chk.sv

@@ -387,6 +387,68 @@ package dpf_pkg;
     return word;
   endfunction
 
+  // Configuration word written into a bank (unused bits are dropped)
+  function automatic dpf_cfg_t dpf_cfg_write(input dpf_cfg_t cfg, input logic [CFG_ADDR_W-1:0] index,
+                                             input logic [31:0] word);
+    dpf_cfg_t next;
+    int unsigned idx;
+    int unsigned r;
+    next = cfg;
+    idx = int'(index);
+    if (idx == CW_HALO) begin
+      next.halo_eta = word[7:0];
+      next.halo_phi = word[15:8];
+    end else if (idx == CW_CONE_MU) begin
+      next.cone_mu = word[CONE_W-1:0];
+    end else if (idx == CW_CONE_EM) begin
+      next.cone_em = word[CONE_W-1:0];
+    end else if (idx == CW_CONE_HAD) begin
+      next.cone_had = word[CONE_W-1:0];
+    end else if (idx == CW_VTX_PT) begin
+      next.vtx_pt_min = word[15:0];
+      next.vtx_pt_max = word[31:16];
+    end else if (idx == CW_VTX_SEL) begin
+      next.vtx_qual_min = word[3:0];
+      next.vtx_window = word[7:4];
+    end else if (idx == CW_DZ_CUT) begin
+      next.dz_cut = word[Z0_W-1:0];
+    end else if (idx == CW_PU_CONE) begin
+      next.cone_pu = word[CONE_W-1:0];
+      next.dr2_min = word[16+:CONE_W];
+    end else if (idx == CW_ALPHA_FLOOR) begin
+      next.alpha_floor = word[15:0];
+    end else if (idx == CW_MIN_WPT) begin
+      next.min_wpt = word[15:0];
+    end else if (idx >= CW_REGION_BASE && idx < CW_REGION_BASE + 4 * MAX_REGIONS) begin
+      r = (idx - CW_REGION_BASE) / 4;
+      case ((idx - CW_REGION_BASE) % 4)
+        0: begin
+          next.region[r].eta_lo = word[9:0];
+          next.region[r].eta_hi = word[25:16];
+        end
+        1: begin
+          next.region[r].phi_lo = word[9:0];
+          next.region[r].phi_hi = word[25:16];
+        end
+        2: begin
+          next.region[r].median = word[15:0];
+          next.region[r].inv_rms = word[31:16];
+        end
+        default: ;
+      endcase
+    end else if (idx >= CW_RES_HAD_BASE && idx < CW_RES_EM_BASE) begin
+      next.res_had[2*(idx-CW_RES_HAD_BASE)] = word[15:0];
+      next.res_had[2*(idx-CW_RES_HAD_BASE)+1] = word[31:16];
+    end else if (idx >= CW_RES_EM_BASE && idx < CW_WEIGHT_BASE) begin
+      next.res_em[2*(idx-CW_RES_EM_BASE)] = word[15:0];
+      next.res_em[2*(idx-CW_RES_EM_BASE)+1] = word[31:16];
+    end else if (idx >= CW_WEIGHT_BASE) begin
+      next.weight[2*(idx-CW_WEIGHT_BASE)] = word[WEIGHT_W-1:0];
+      next.weight[2*(idx-CW_WEIGHT_BASE)+1] = word[16+:WEIGHT_W];
+    end
+    return next;
+  endfunction
+
   // Words of a bank as read back
   function automatic logic [CFG_WORDS-1:0][31:0] dpf_cfg_words(input dpf_cfg_t cfg);
     logic [CFG_WORDS-1:0][31:0] words;

@@ -1,8 +1,9 @@
 // Assertions on framing, deskew and event ID learning of dpf_event_builder
 module dpf_event_builder_chk
-  import dpf_pkg::*;
+  import dpf_base_pkg::*;
 #(
-    parameter int unsigned FIFO_DEPTH   = LINK_WINDOW + 1,
+    parameter int unsigned LINKS = 5,
+    parameter int unsigned FIFO_DEPTH = LINK_WINDOW + 1,
     parameter int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1)
 ) (
     input logic clk,
@@ -13,27 +14,23 @@ module dpf_event_builder_chk
     input logic [6:0] slot_cycle,
     input logic parity,
 
-    input logic [N_LINKS-1:0] push,
-    input logic [N_LINKS-1:0] push_parity,
-    input logic [N_LINKS-1:0][5:0] push_index,
-    input logic [N_LINKS-1:0] drop,
-    input logic [N_LINKS-1:0] drop_parity,
-    input logic [N_LINKS-1:0] header_seen,
-    input logic [N_LINKS-1:0] header_taken,
-    input logic [N_LINKS-1:0] header_ok,
+    input logic [LINKS-1:0] push,
+    input logic [LINKS-1:0] push_parity,
+    input logic [LINKS-1:0][5:0] push_index,
+    input logic [LINKS-1:0] drop,
+    input logic [LINKS-1:0] drop_parity,
 
-    input logic [N_LINKS-1:0] fifo_pop,
-    input logic [N_LINKS-1:0] fifo_valid,
-    input logic [N_LINKS-1:0] head_parity,
-    input logic [N_LINKS-1:0][5:0] head_index,
-    input logic [N_LINKS-1:0][FIFO_COUNT_W-1:0] fifo_count,
+    input logic [LINKS-1:0] fifo_pop,
+    input logic [LINKS-1:0] fifo_valid,
+    input logic [LINKS-1:0][70:0] fifo_head,
+    input logic [LINKS-1:0][FIFO_COUNT_W-1:0] fifo_count,
 
     input logic active,
     input logic event_parity,
     input logic first,
     input logic last,
     input logic [5:0] index,
-    input logic [N_LINKS-1:0] valid,
+    input logic [LINKS-1:0] valid,
 
     input logic decide,
     input logic relearn,
@@ -43,7 +40,16 @@ module dpf_event_builder_chk
 );
 
   localparam logic [6:0] LATE_DEADLINE = 7'(DEADLINE - SLOT_CYCLES);
-  localparam int unsigned MAX_DROPS = N_LINKS * (DEADLINE + 1);
+  localparam int unsigned MAX_DROPS = LINKS * (DEADLINE + 1);
+
+  // FIFO entries are {parity, index, word}
+  logic [LINKS-1:0] head_parity;
+  logic [LINKS-1:0][5:0] head_index;
+
+  for (genvar l = 0; l < LINKS; l++) begin : gen_head
+    assign head_parity[l] = fifo_head[l][70];
+    assign head_index[l]  = fifo_head[l][69:64];
+  end
 
   // Aligned readout sequence
   a_first_cycle :
@@ -61,7 +67,7 @@ module dpf_event_builder_chk
   a_start_spacing :
   assert property (@(posedge clk) disable iff (rst) first |=> !first [* SLOT_CYCLES - 1] ##1 first);
 
-  for (genvar l = 0; l < N_LINKS; l++) begin : gen_link
+  for (genvar l = 0; l < LINKS; l++) begin : gen_link
     // FIFO bounds
     a_no_overflow :
     assert property (@(posedge clk) disable iff (rst) fifo_count[l] <= FIFO_COUNT_W'(LINK_WINDOW));
@@ -103,14 +109,6 @@ module dpf_event_builder_chk
                      slot_cycle <= LATE_DEADLINE);
     a_push_when_running :
     assert property (@(posedge clk) disable iff (rst) push[l] || drop[l] |-> running);
-
-    // Window bookkeeping only holds headers seen while slots run
-    a_header_seen_running :
-    assert property (@(posedge clk) disable iff (rst) header_seen[l] |-> running);
-    a_header_taken_seen :
-    assert property (@(posedge clk) disable iff (rst) header_taken[l] |-> header_seen[l]);
-    a_header_ok_running :
-    assert property (@(posedge clk) disable iff (rst) header_ok[l] |-> running);
   end
 
   // Event ID learning
@@ -131,11 +129,13 @@ module dpf_event_builder_chk
   a_drops_bound :
   assert property (@(posedge clk) disable iff (rst) drops[0] <= COUNT_W'(MAX_DROPS) && drops[1] <= COUNT_W'(MAX_DROPS));
   a_drops_cleared :
-  assert property (@(posedge clk) disable iff (rst) slot_start |=> drops[$past(parity)] <= COUNT_W'(N_LINKS));
+  assert property (@(posedge clk) disable iff (rst) slot_start |=> drops[$past(parity)] <= COUNT_W'(LINKS));
 
 endmodule
 
-bind dpf_event_builder dpf_event_builder_chk u_event_builder_chk (
+bind dpf_event_builder dpf_event_builder_chk #(
+    .LINKS(LINKS)
+) u_event_builder_chk (
     .clk(clk),
     .rst(rst),
     .running(tim.running),
@@ -147,27 +147,9 @@ bind dpf_event_builder dpf_event_builder_chk u_event_builder_chk (
     .push_index(rx_push_index),
     .drop(rx_drop),
     .drop_parity(rx_drop_parity),
-    .header_seen({
-      gen_link[4].u_rx.header_seen_q,
-      gen_link[3].u_rx.header_seen_q,
-      gen_link[2].u_rx.header_seen_q,
-      gen_link[1].u_rx.header_seen_q,
-      gen_link[0].u_rx.header_seen_q
-    }),
-    .header_taken({
-      gen_link[4].u_rx.header_taken_q,
-      gen_link[3].u_rx.header_taken_q,
-      gen_link[2].u_rx.header_taken_q,
-      gen_link[1].u_rx.header_taken_q,
-      gen_link[0].u_rx.header_taken_q
-    }),
-    .header_ok(header_ok),
     .fifo_pop(fifo_pop),
     .fifo_valid(fifo_valid),
-    .head_parity({
-      fifo_head[4].parity, fifo_head[3].parity, fifo_head[2].parity, fifo_head[1].parity, fifo_head[0].parity
-    }),
-    .head_index({fifo_head[4].index, fifo_head[3].index, fifo_head[2].index, fifo_head[1].index, fifo_head[0].index}),
+    .fifo_head(fifo_head),
     .fifo_count(fifo_count),
     .active(active_q),
     .event_parity(event_parity_q),
