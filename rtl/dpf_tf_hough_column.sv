@@ -106,6 +106,8 @@ module dpf_tf_hough_column
   end
 
   // Candidate bits from the next state of the fill buffer
+  // Buffer reads are written as two-way selects, because an indexed read of the unpacked buffer array made the
+  // elaboration build a multiplexer over the whole buffer for every bit.
   logic [N_PHI-1:0] cand_q[BUFFERS];
   logic [BUFFERS-1:0] nonempty_q;
   logic [N_PHI-1:0] cand_next;
@@ -115,7 +117,7 @@ module dpf_tf_hough_column
       logic [2:0] layers;
       layers = '0;
       for (int unsigned l = 0; l < N_LAYERS; l++) begin
-        layers = layers + 3'(cell_q[buffer_q][w][l].hits != '0 || write_rows[l][w]);
+        layers = layers + 3'((buffer_q ? cell_q[1][w][l].hits : cell_q[0][w][l].hits) != '0 || write_rows[l][w]);
       end
       cand_next[w] = layers >= min_layers_q;
     end
@@ -139,7 +141,7 @@ module dpf_tf_hough_column
       for (int unsigned l = 0; l < N_LAYERS; l++) begin
         logic [N_PHI-1:0] full;
         for (int unsigned w = 0; w < N_PHI; w++) begin
-          full[w] = cell_q[buffer_q][w][l].hits[1];
+          full[w] = buffer_q ? cell_q[1][w][l].hits[1] : cell_q[0][w][l].hits[1];
         end
         overflow_low[l]  <= !clear_q && |(low_rows[l] & full);
         overflow_high[l] <= !clear_q && |(high_rows[l] & full);
@@ -153,7 +155,7 @@ module dpf_tf_hough_column
 
   always_comb begin
     for (int unsigned w = 0; w < N_PHI; w++) begin
-      read_cells[w] = read_select ? cell_q[read_buffer][w] : '0;
+      read_cells[w] = read_select ? (read_buffer ? cell_q[1][w] : cell_q[0][w]) : '0;
     end
   end
 
