@@ -5,9 +5,7 @@ module dpf_tf_fit_chi2
   import dpf_tf_pkg::*;
 #(
     parameter int unsigned N_QPT = 16,
-    parameter int unsigned N_PHI = 32,
-    localparam int unsigned X_FIT_W = 22,
-    localparam int unsigned PHI_FIT_W = 20
+    parameter int unsigned N_PHI = 32
 ) (
     input logic clk,
 

@@ -17,8 +17,6 @@ module dpf_tf_fit_lane
     dpf_tf_track_if.source track
 );
 
-  localparam int unsigned X_FIT_W = 22;
-  localparam int unsigned PHI_FIT_W = 20;
   localparam int unsigned RESIDUAL_LAT = 10;
   localparam int unsigned SOLVE_LAT = 7;
   localparam int unsigned CHI2_LAT = 10;

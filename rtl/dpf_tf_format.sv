@@ -6,9 +6,7 @@ module dpf_tf_format
   import dpf_base_pkg::*;
   import dpf_tf_pkg::*;
 #(
-    parameter  int unsigned QC_STAGE  = 10,
-    localparam int unsigned X_FIT_W   = 22,
-    localparam int unsigned PHI_FIT_W = 20
+    parameter int unsigned QC_STAGE = 10
 ) (
     input logic clk,
 

@@ -49,6 +49,8 @@ package dpf_tf_pkg;
 
   // Fixed-point widths of the fit
   localparam int unsigned FIT_W = 16;
+  localparam int unsigned X_FIT_W = 22;
+  localparam int unsigned PHI_FIT_W = 20;
   localparam int unsigned CHI2_W = 24;
   localparam int unsigned CHI2_TERM_MAX = (1 << 20) - 1;
   localparam int unsigned SHIFT_W = 5;
