@@ -10,7 +10,7 @@ out=${1:-build/mutants}
 shift $(($# > 0 ? 1 : 0))
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
-table=$root/mutants/table.csv
+table=$root/${MUTANT_TABLE:-mutants/table.csv}
 parallel=${MUTANT_JOBS:-4}
 build_jobs=${BUILD_JOBS:-2}
 limit=${MUTANT_TIMEOUT:-1800}
@@ -32,6 +32,9 @@ test_command() {
   case $1 in
     top:*) echo "dv/run_top.sh 6 24 ${1#top:}" ;;
     unit:*) echo "dv/unit/run_unit.sh ${1#unit:} 6 24" ;;
+    tf:*) echo "dv/tf/run_tf.sh 16 32 64 ${1#tf:}" ;;
+    tfunit:front) echo "dv/tf/unit/front/run.sh build 16 32 64" ;;
+    tfunit:fit) echo "dv/tf/unit/fit/run.sh build 16 32" ;;
     *) return 1 ;;
   esac
 }
@@ -82,13 +85,18 @@ run_one() {
     timeout -k 60 "$limit" $command) >"$log" 2>&1
   status=$?
 
+  # The unit benches of the track finder give their verdict by exit code alone
+  if [[ $test == tfunit:* ]] && [ $status -ne 124 ] && [ $status -ne 137 ]; then
+    echo "$test: exit $status" >>"$log"
+  fi
+
   # A failing run after a good build is a kill, a build error or a time-out never is
-  if grep -Eq ': exit [1-9][0-9]*$' "$log"; then
-    result=failed
+  if grep -Eq '^ERROR: build (of [^ ]+ )?failed' "$log"; then
+    result="no build"
   elif [ $status -eq 124 ] || [ $status -eq 137 ]; then
     result=timeout
-  elif grep -Eq '^ERROR: build (of [^ ]+ )?failed' "$log"; then
-    result="no build"
+  elif grep -Eq ': exit [1-9][0-9]*$' "$log"; then
+    result=failed
   elif [ $status -eq 0 ] && grep -Eq ': exit 0$' "$log"; then
     result=passed
   else
@@ -133,6 +141,6 @@ jobs+=("${late[@]}")
 echo "running $(wc -l <<<"$rows") mutants, $parallel at a time, time-out $limit s"
 printf '%s\n' "${jobs[@]}" | xargs -P "$parallel" -L 1 bash -c 'run_one "$@"' _
 
-report_args=()
+report_args=(--waivers "${MUTANT_WAIVERS:-mutants/waivers.csv}")
 [ "$baseline" = "1" ] || report_args+=(--no-baseline)
 python3 scripts/apply_mutant.py report "$table" "$out" "${report_args[@]}"
