@@ -138,24 +138,34 @@ module dpf_tf_readout
     end
   end
 
+  // The column selects drive the cell read multiplexers, so they leave reset one-hot or zero
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      current_select_q <= '0;
+      waiting_select_q <= '0;
+    end else if (init) begin
+      current_select_q <= first_column;
+      waiting_select_q <= second_column;
+    end else if (emit && rows_left == '0) begin
+      current_select_q <= waiting_select_q;
+      waiting_select_q <= picked_column;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (init) begin
       store_buffer_q <= init_store_buffer;
       bank_q <= init_bank;
       current_walk_q <= walk_index(first_column);
-      current_select_q <= first_column;
       current_rows_q <= column_rows(first_column);
       waiting_walk_q <= walk_index(second_column);
-      waiting_select_q <= second_column;
       waiting_rows_q <= column_rows(second_column);
       remaining_q <= nonempty & ~first_column & ~second_column;
     end else if (emit) begin
       if (rows_left == '0) begin
         current_walk_q <= waiting_walk_q;
-        current_select_q <= waiting_select_q;
         current_rows_q <= waiting_rows_q;
         waiting_walk_q <= walk_index(picked_column);
-        waiting_select_q <= picked_column;
         waiting_rows_q <= column_rows(picked_column);
         remaining_q <= remaining_q & ~picked_column;
       end else begin
