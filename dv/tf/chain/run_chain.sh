@@ -8,11 +8,9 @@ dir=$build_root/tf/chain
 out=$dir/test
 mkdir -p "$dir"
 
-# Both designs share some files, so each file is listed once. Dahlia-PF's event builder checker is left out
-# because its bind also reaches the track finder's six-link event builder, which it cannot take.
+# Both designs share some files, so each file is listed once
 list=$dir/chain_rtl.f
-cat rtl/dpf.f rtl/dpf_chk.f rtl/dpf_tf.f rtl/dpf_tf_chk.f | grep -v -e '^//' -e '^[[:space:]]*$' |
-  grep -v -x rtl/chk/dpf_event_builder_chk.sv | awk '!seen[$0]++' >"$list"
+cat rtl/dpf.f rtl/dpf_chk.f rtl/dpf_tf.f rtl/dpf_tf_chk.f | grep -v -e '^//' -e '^[[:space:]]*$' | awk '!seen[$0]++' >"$list"
 dv/build_sim.sh "$dir/sim" chain_tb_top --replication-limit 16384 -GORBIT_BX=72 -f "$list" -f dv/tf/chain/chain_tb.f
 
 rm -rf "$out"
