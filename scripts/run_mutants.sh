@@ -95,9 +95,9 @@ run_one() {
     result="no build"
   elif [ $status -eq 124 ] || [ $status -eq 137 ]; then
     result=timeout
-  elif grep -Eq ': exit [1-9][0-9]*$' "$log"; then
+  elif grep -Eq ': exit [1-9][0-9]*( \(|$)' "$log"; then
     result=failed
-  elif [ $status -eq 0 ] && grep -Eq ': exit 0$' "$log"; then
+  elif [ $status -eq 0 ] && grep -Eq ': exit 0( \(|$)' "$log"; then
     result=passed
   else
     result=error
