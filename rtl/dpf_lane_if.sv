@@ -19,40 +19,11 @@ interface dpf_lane_if #(
   logic [3*LINKS-1:0] link_flags;
   logic timing_err;
   logic [COUNT_W-1:0] drops;
+  // The slot's own majority ID is read by the track finder only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic major_valid;
   logic [EVENT_ID_W-1:0] major_id;
-
-  // The same tag as one record, for consumers that carry it whole
-  typedef struct packed {
-    logic [EVENT_ID_W-1:0] event_id;
-    logic [BX_W-1:0] bx;
-    logic bank;
-    logic [EPOCH_W-1:0] epoch;
-    logic id_learned;
-    logic [3*LINKS-1:0] link_flags;
-    logic timing_err;
-    logic [COUNT_W-1:0] drops;
-    logic major_valid;
-    logic [EVENT_ID_W-1:0] major_id;
-  } lane_tag_t;
-
-  // A consumer of the record may read only some of its fields.
-  /* verilator lint_off UNUSEDSIGNAL */
-  lane_tag_t tag;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign tag = '{
-          event_id: event_id,
-          bx: bx,
-          bank: bank,
-          epoch: epoch,
-          id_learned: id_learned,
-          link_flags: link_flags,
-          timing_err: timing_err,
-          drops: drops,
-          major_valid: major_valid,
-          major_id: major_id
-      };
 
   modport source(
       output first,
@@ -87,7 +58,6 @@ interface dpf_lane_if #(
       input timing_err,
       input drops,
       input major_valid,
-      input major_id,
-      input tag
+      input major_id
   );
 endinterface

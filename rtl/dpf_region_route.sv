@@ -65,7 +65,7 @@ module dpf_region_route
         bounds_t region;
         logic [PHI_W-1:0] core_offset;
         logic [PHI_W-1:0] ext_offset;
-        region = bounds[lanes.tag.bank][r];
+        region = bounds[lanes.bank][r];
         core_offset = obj[l].phi - region.phi_lo;
         ext_offset = obj[l].phi - region.ext_phi_lo;
         core[l][r] = obj[l].eta >= region.eta_lo && obj[l].eta <= region.eta_hi && core_offset <= region.phi_span;
