@@ -1,4 +1,6 @@
 // Track finder bound checker modules
+rtl/chk/dpf_event_builder_chk.sv
+rtl/chk/dpf_link_rx_chk.sv
 rtl/chk/dpf_timing_chk.sv
 rtl/chk/dpf_tf_config_chk.sv
 rtl/chk/dpf_tf_fit_chk.sv
