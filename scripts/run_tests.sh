@@ -64,6 +64,14 @@ job_list() {
           echo "tf_${name}_$tag tf_build_$tag dv/tf/run_tf.sh $n_qpt $n_phi $n_stubs $name"
       done
     done
+    for size in "16 32 64" "8 64 16"; do
+      read -r n_qpt n_phi n_stubs <<<"$size"
+      echo "tf_unit_front_q${n_qpt}_p${n_phi}_s${n_stubs} - dv/tf/unit/front/run.sh $build $n_qpt $n_phi $n_stubs"
+    done
+    for size in "16 32" "32 16"; do
+      read -r n_qpt n_phi <<<"$size"
+      echo "tf_unit_fit_q${n_qpt}_p${n_phi} - dv/tf/unit/fit/run.sh $build $n_qpt $n_phi"
+    done
     echo "tf_chain - dv/tf/chain/run_chain.sh"
     echo "tf_model_test - python3 -m unittest discover -s dv/tf/model"
     echo "tf_accuracy - python3 dv/tf/model/tf_accuracy.py"

@@ -30,8 +30,7 @@ binary=$build_root/tf/sim/$size/Vtf_tb_top
 # A gate-level netlist has none of the modules that the checkers bind to, so CHK_F may be set empty
 chk_list=${CHK_F-rtl/dpf_tf_chk.f}
 
-# The configuration defaults fill 16,384 bits from '0, above Verilator's default replication limit
-dv/build_sim.sh "$build_root/tf/sim/$size" tf_tb_top --replication-limit 16384 -GN_QPT="$n_qpt" -GN_PHI="$n_phi" \
+dv/build_sim.sh "$build_root/tf/sim/$size" tf_tb_top -GN_QPT="$n_qpt" -GN_PHI="$n_phi" \
   -GN_STUBS="$n_stubs" -GORBIT_BX="$orbit_bx" -f "${RTL_F:-rtl/dpf_tf.f}" ${chk_list:+-f "$chk_list"} -f dv/tf/tb/tf_tb.f
 
 result=0

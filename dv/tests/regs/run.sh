@@ -19,8 +19,7 @@ check() {
   "${CC:-cc}" -std=c99 -Wall -Wextra -Werror -I"$root/sw" -o "$dir/check" "$here/$program" || return 1
   "$dir/check" >"$dir/header.txt" || return 1
 
-  # The track finder's 512 configuration words (16,384 bits) are set from '0, above Verilator's replication limit
-  verilator --binary --quiet -Wno-UNUSEDPARAM -Wno-WIDTHEXPAND --replication-limit 16384 --top-module "${dump%.sv}" -Mdir "$dir/obj" \
+  verilator --binary --quiet -Wno-UNUSEDPARAM -Wno-WIDTHEXPAND --top-module "${dump%.sv}" -Mdir "$dir/obj" \
     "$@" "$here/$dump" >"$dir/build.log" 2>&1 ||
     {
       cat "$dir/build.log"

@@ -11,7 +11,7 @@ mkdir -p "$dir"
 # Both designs share some files, so each file is listed once
 list=$dir/chain_rtl.f
 cat rtl/dpf.f rtl/dpf_chk.f rtl/dpf_tf.f rtl/dpf_tf_chk.f | grep -v -e '^//' -e '^[[:space:]]*$' | awk '!seen[$0]++' >"$list"
-dv/build_sim.sh "$dir/sim" chain_tb_top --replication-limit 16384 -GORBIT_BX=72 -f "$list" -f dv/tf/chain/chain_tb.f
+dv/build_sim.sh "$dir/sim" chain_tb_top -GORBIT_BX=72 -f "$list" -f dv/tf/chain/chain_tb.f
 
 rm -rf "$out"
 mkdir -p "$out"

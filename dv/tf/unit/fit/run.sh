@@ -19,8 +19,7 @@ fail() {
   exit 1
 }
 
-# The package's default-bank function clears 16,384 bits with one fill, which Verilator flags as a long replication
-BUILD_JOBS=${BUILD_JOBS:-2} dv/build_sim.sh "$work" tb_fit -GN_QPT="$n_qpt" -GN_PHI="$n_phi" -Wno-WIDTHCONCAT \
+BUILD_JOBS=${BUILD_JOBS:-2} dv/build_sim.sh "$work" tb_fit -GN_QPT="$n_qpt" -GN_PHI="$n_phi" \
   -f dv/tf/unit/fit/files.f || fail "ERROR: build failed"
 
 rm -f "$prefix".*

@@ -22,20 +22,14 @@ result() {
   exit "$3"
 }
 
-# TF_STANDIN names a folder whose files take the place of the shared files of the same name
 sources=()
 while read -r file; do
   [ -n "$file" ] || continue
-  if [ -n "${TF_STANDIN:-}" ] && [ -f "$TF_STANDIN/$(basename "$file")" ]; then
-    file=$TF_STANDIN/$(basename "$file")
-  fi
   sources+=("$file")
 done <"$bench/files.f"
 
-# The package's default bank function clears 16,384 bits in one assignment, which Verilator flags as a suspect
-# replication, so that warning alone is waived
 BUILD_JOBS=${BUILD_JOBS:-2} dv/build_sim.sh "$work" tb_front -GN_QPT="$qpt" -GN_PHI="$phi" -GN_STUBS="$stubs" \
-  -Wno-WIDTHCONCAT "${sources[@]}" || result 0 1 1
+  "${sources[@]}" || result 0 1 1
 
 rm -f "$prefix".stim "$prefix".exp
 arguments=(--qpt "$qpt" --phi "$phi" --stubs "$stubs" --seed "${SEED:-1}" --out "$prefix")
