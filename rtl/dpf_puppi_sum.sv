@@ -1,4 +1,4 @@
-// Pipelined adder tree, two stages per level with the add split into a low and a high half
+// Pipelined adder tree, two stages per level: both halves of the add in the first, the low carry in the second
 module dpf_puppi_sum #(
     parameter int unsigned N = 24,
     parameter int unsigned ACC_W = 54
@@ -30,19 +30,19 @@ module dpf_puppi_sum #(
     for (genvar i = 0; i < WIDTH; i++) begin : gen_node
       if (i < OUTPUTS) begin : gen_add
         logic [LOW_W:0] low_q;
-        logic [HIGH_W-1:0] high_a_q;
-        logic [HIGH_W-1:0] high_b_q;
+        logic [HIGH_W-1:0] high_q;
         logic [HIGH_W-1:0] high;
 
-        // Low half and carry
+        // Both halves, the low carry kept apart
+        // The high halves are added here rather than registered as they are, so no input reaches a flop without
+        // logic, and a register fewer per node keeps the clock tree short enough for hold at the input budget.
         always_ff @(posedge clk) begin
-          low_q <= {1'b0, node[level][2*i][LOW_W-1:0]} + {1'b0, node[level][2*i+1][LOW_W-1:0]};
-          high_a_q <= node[level][2*i][ACC_W-1:LOW_W];
-          high_b_q <= node[level][2*i+1][ACC_W-1:LOW_W];
+          low_q  <= {1'b0, node[level][2*i][LOW_W-1:0]} + {1'b0, node[level][2*i+1][LOW_W-1:0]};
+          high_q <= node[level][2*i][ACC_W-1:LOW_W] + node[level][2*i+1][ACC_W-1:LOW_W];
         end
 
-        // High half
-        assign high = high_a_q + high_b_q + HIGH_W'(low_q[LOW_W]);
+        // Low carry into the high half
+        assign high = high_q + HIGH_W'(low_q[LOW_W]);
 
         always_ff @(posedge clk) begin
           node[level+1][i] <= {high, low_q[LOW_W-1:0]};
