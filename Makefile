@@ -54,8 +54,13 @@ weight:
 test:
 	scripts/run_tests.sh $(BUILD)
 
+# Dahlia-PF's table, then the track finder's; both run even when the first fails
 mutants:
-	scripts/run_mutants.sh $(BUILD)/mutants
+	status=0; \
+	scripts/run_mutants.sh $(BUILD)/mutants || status=1; \
+	MUTANT_TABLE=mutants/tf_table.csv MUTANT_WAIVERS=mutants/tf_waivers.csv \
+	  scripts/run_mutants.sh $(BUILD)/mutants_tf || status=1; \
+	exit $$status
 
 # Full default build, or one unit of syn/config.mk with UNIT=name
 synth:
