@@ -69,6 +69,17 @@ wrap_event_builder = syn/wrap/dpf_event_builder_flat.sv
 unit_region_route = dpf_region_route_flat N_REGIONS 6
 wrap_region_route = syn/wrap/dpf_region_route_flat.sv
 
+# Track finder units, read from the track finder's file list
+unit_tf_hough_column = dpf_tf_hough_column N_PHI 32
+list_tf_hough_column = rtl/dpf_tf.f
+unit_tf_hough_stub = dpf_tf_hough_stub N_QPT 16 N_PHI 32
+list_tf_hough_stub = rtl/dpf_tf.f
+unit_tf_hough_count = dpf_tf_hough_count WIDTH 256 COUNT_W 11 TAG_W 2
+list_tf_hough_count = rtl/dpf_tf.f
+unit_tf_fit_lane = dpf_tf_fit_lane_flat N_QPT 16 N_PHI 32
+list_tf_fit_lane = rtl/dpf_tf.f
+wrap_tf_fit_lane = syn/wrap/dpf_tf_fit_lane_flat.sv
+
 ifneq ($(UNIT),)
   ifeq ($(unit_$(UNIT)),)
     $(error unknown UNIT $(UNIT))
@@ -76,6 +87,9 @@ ifneq ($(UNIT),)
   export DESIGN_NAME = $(firstword $(unit_$(UNIT)))
   export DESIGN_NICKNAME = $(UNIT)
   export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(unit_$(UNIT))),$(unit_$(UNIT)))
+  ifneq ($(list_$(UNIT)),)
+    export VERILOG_FILES = $(addprefix $(abspath $(SYN_DIR)..)/,$(shell $(SYN_DIR)../scripts/filelist.sh $(list_$(UNIT))))
+  endif
   export VERILOG_FILES += $(addprefix $(abspath $(SYN_DIR)..)/,$(wrap_$(UNIT)))
   # A unit with many ports and few cells needs a larger die to place its pins
   ifneq ($(utilization_$(UNIT)),)

@@ -8,7 +8,7 @@ export TMPDIR=/tmp
 mkdir -p "$work"
 start=$(date +%s)
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$work" \
-  NUM_CORES="$(nproc)" synth 2>&1 | tee "$work/synth.log"
+  NUM_CORES="${NUM_CORES:-$(nproc)}" synth 2>&1 | tee "$work/synth.log"
 end=$(date +%s)
 echo "synthesis wall time: $((end - start)) s" | tee "$work/runtime.txt"
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$work" \

@@ -6,8 +6,15 @@ It takes tracks, hadronic clusters, EM clusters and muons on five 64-bit links, 
 with two trailer words. The last output word of every event leaves a fixed number of cycles after the event's input
 deadline, also across configuration commits. The RTL is hand-written SystemVerilog for ASAP7.
 
-This is release 1.0. Every feature below is built and tested at the top level, the synthesized netlist of the
-default build passes the gate-level checks, and the known issues at the end hold no data corruption or hang.
+The repository also holds Dahlia-PF's first companion block, the track finder and fitter (top `dpf_tf_top`, see
+"Track finder and fitter" below). It finds and fits the tracks of one sector of a six-layer barrel tracker and sends
+them in the frame format of Dahlia-PF's track links, so it can feed Dahlia-PF directly or be used alone. The two
+blocks share the timing unit, the link receiver and event builder, the CRC, the commit engine and the APB register
+file, made generic through parameters. Neither top pulls in the other's datapath.
+
+Dahlia-PF is at release 1.0. Every feature below is built and tested at the top level, and the known issues at the
+end hold no data corruption or hang. Its gate-level checks ran on the netlist synthesized before the shared units
+were made generic (see the known issues).
 
 ```
  link 0,1 (tracks) --+                                          +--> vertex --+
@@ -40,11 +47,46 @@ default build passes the gate-level checks, and the known issues at the end hold
   exactly one configuration.
 - Build parameters `N_REGIONS` (4 to 9), `N_TRK` (16 to 32), `N_HAD`, `N_EM`, `N_MU` and `ORBIT_BX`.
 
+## Track finder and fitter
+
+The track finder takes the stubs of one phi sector of a six-layer barrel tracker on six links (one per layer), fills
+a Hough array in (q/pT, phi) for every event, reads its candidates out on two lanes, fits each candidate in r-phi and
+r-z with a linearized least-squares fit from configured weight tables, and sends the kept tracks on two output links
+in Dahlia-PF's track frame and object format. Its header leaves at S + 199 for every event, where S is the slot start,
+so a Dahlia-PF whose timing markers run 18 bunch crossings behind sees every frame inside its header window. The
+interface specification is `doc/tf_interface.rst`.
+
+```
+ stub links 0-5 --> link_rx x6 --> event_builder --> stub store (3 events) ------------------+
+                        ^            (vote 4 of 6)        |                                   | stubs by ID
+ bx / orbit --> timing -+                                 +--> Hough fill --> Hough array    v
+                   ^                                           (all columns   (2 buffers) --> readout lane 0 --> fit lane 0 --> output 0 (FIFO)
+                   |                                            in one cycle)             --> readout lane 1 --> fit lane 1 --> output 1 (FIFO)
+ APB4 <--> config (shadow, live A/B, commit engine, CRC, counters, irq)                         |
+                   +--> bank select and epoch on every event          status port <-- counts --+
+```
+
+- Six stub links with Dahlia-PF's frame rules, type codes 8 to 13, and an event ID learned from four of six links.
+- Stub store of three events and `N_STUBS` stubs per layer (16 to 64), the rest counted as dropped.
+- Hough fill of every column in the same cycle from per-layer bend windows, two IDs per cell and layer, cell overflow
+  count, two buffers per column, and a candidate threshold of `min_layers` layers.
+- Two readout lanes walking outward from q/pT = 0, one candidate per cycle each, at most 64 per lane with the rest
+  counted as truncated.
+- Two fit lanes: residuals to the cell centre, selection of the closer stub per layer, weighted sums from the weight
+  tables of the 22 hit patterns of four or more layers, post-fit residuals, chi-squared and z0 cuts, and duplicate
+  removal of fits that leave their cell.
+- Formatter with generated reciprocal and asinh tables, global phi at r = 0 plus the sector phi, quality, charge and
+  hit pattern.
+- Output frames with the epoch, the not-learned bit and the OR-ed link and timing flags in the header, and an event
+  status port with every count of the candidate balance per lane.
+- Shadow and two live configuration banks with CRC-checked commits at orbit boundaries, as in Dahlia-PF.
+- Build parameters `N_QPT` (8 to 32, even), `N_PHI` (16 to 64, power of two), `N_STUBS` (16 to 64) and `ORBIT_BX`.
+
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, file lists `dpf.f` (design) and `dpf_chk.f` (bound checkers), checkers in `rtl/chk/` |
+| `rtl/` | RTL, file lists `dpf.f` and `dpf_tf.f` (designs) and `dpf_chk.f` and `dpf_tf_chk.f` (bound checkers), checkers in `rtl/chk/` |
 | `dv/` | top-level test runner `run_top.sh`, Verilator build `build_sim.sh`, test list `top_tests.txt`, `known_issues.txt` |
 | `dv/model/` | Python reference model, NumPy float model and stimulus generator |
 | `dv/tb/` | top-level testbench with bus-functional models and scoreboard |
@@ -52,10 +94,11 @@ default build passes the gate-level checks, and the known issues at the end hold
 | `dv/tests/` | register header check |
 | `dv/coverage/` | cover points, exclusions and the coverage report |
 | `dv/gl/` | gate-level checks of the synthesized netlist |
-| `doc/` | interface specification, architecture, design review and verification plan |
+| `dv/tf/` | track finder: test runner `run_tf.sh`, test list `tf_tests.txt`, model and generator in `model/`, testbench in `tb/`, unit benches of the front and the fit lane in `unit/`, chain test with Dahlia-PF in `chain/` |
+| `doc/` | interface specification, architecture, design review and verification plan of each block (`tf_` for the track finder) |
 | `formal/` | SymbiYosys proofs |
-| `mutants/` | mutant table (deliberate test bugs) and waivers |
-| `sw/` | C register header |
+| `mutants/` | mutant tables (deliberate test bugs) and waivers of each block |
+| `sw/` | C register headers |
 | `syn/` | ASAP7 synthesis and layout configuration, constraints and report readers |
 | `scripts/` | lint, elaboration, job pool, file-list reader, table generator, coverage, formal and mutant runners |
 
@@ -72,24 +115,28 @@ missing.
 
 `JOBS` sets how many jobs run at once (all cores by default). `make test` runs one job pool in which each top-level
 testbench is built once per build and runs its scenarios from `dv/top_tests.txt` as soon as it is built, beside the
-unit benches. Logs go to `build/results/`. Single cases run by hand, for example `dv/run_top.sh 6 24 commits` or
-`dv/unit/run_unit.sh sorter 9 32`.
+unit benches, and the track finder's builds from `dv/tf/tf_tests.txt` run in the same pool. Logs go to
+`build/results/`. Single cases run by hand, for example `dv/run_top.sh 6 24 commits`, `dv/unit/run_unit.sh sorter 9
+32`, `dv/tf/run_tf.sh 16 32 64 dense_jets` or `dv/tf/unit/front/run.sh build 16 32 64`.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every shipped build |
-| `make test` | register header check, model self-tests, weight accuracy, unit testbenches, top-level tests over the build matrix |
-| `make elab` | Yosys elaboration of the default build, fails on a latch, combinational loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks |
+| `make test` | register header checks, model self-tests, weight accuracy, unit testbenches, top-level tests over the build matrix; for the track finder its model self-tests, fit accuracy and efficiency, unit benches, top-level tests over six builds and the chain test with Dahlia-PF |
+| `make elab` | Yosys elaboration of the default build of both blocks, fails on a latch, combinational loop, undriven or multiply driven net |
 | `make unit`, `make top` | unit testbenches or top-level tests only |
-| `make regs`, `make model-test`, `make weight` | register header check, reference model self-tests, weight accuracy against the NumPy float model |
+| `make regs`, `make model-test`, `make weight` | register header checks of both blocks, Dahlia-PF's reference model self-tests, weight accuracy against the NumPy float model |
+| `make tables` | regenerates the constant tables of both blocks and fails on a difference |
 | `make coverage` | line, branch and cover point coverage of the default build |
 | `make formal` | SymbiYosys proofs in `formal/` |
-| `make mutants` | runs the mutant table in `mutants/table.csv` |
-| `make synth` | ASAP7 synthesis of the full default build, or of one unit with `UNIT=name` (names in `syn/config.mk`), and slow-corner timing at 440 MHz (outside CI) |
+| `make mutants` | runs the mutant tables in `mutants/table.csv` and `mutants/tf_table.csv` |
+| `make synth` | ASAP7 synthesis of Dahlia-PF's full default build, or of one unit of either block with `UNIT=name` (names in `syn/config.mk`), and slow-corner timing at 440 MHz (outside CI) |
 | `make pnr` | ASAP7 layout of the units named in `PNR_UNITS` with the OpenROAD flow, and its report (outside CI) |
 | `make gl GL_NETLIST=...` | gate-level top-level test and reset from X of a synthesized netlist (outside CI) |
 
 ## Measured results
+
+### Dahlia-PF
 
 Figures were measured on the default build (six regions, 24 tracks, ORBIT_BX of 72 in the testbench) unless the row
 says otherwise.
@@ -103,23 +150,48 @@ says otherwise.
 | neutral weights within 1/64 of the NumPy float model | 99% | 99.88% of 22,479 neutrals (99.72% of the 9,978 with charged neighbours in the cone), worst error 0.0275 | `make weight` |
 | object balance | exact on every event | exact on every frame of every scenario, and checked by object identity in the model | `make test` |
 | boundary particles | output as inside one region | five particle kinds across every phi boundary, the phi wrap and an eta boundary, both ways round, on 8 builds | `make test` (`boundary_scan`) |
-| top-level tests | all pass | 72 of 72 over 8 builds (4 to 9 regions, 16 to 32 tracks), and 8 of 8 unit testbench runs | `make test` |
+| top-level tests | all pass | 72 of 72 over 8 builds (4 to 9 regions, 16 to 32 tracks), with `irq` checked in every cycle (949,097 cycles) and every IRQ_STATUS read exactly, and 8 of 8 unit testbench runs | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
 | line and branch coverage | 90% | 99.5% (lines 428 of 428, branches 477 of 482), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
 | formal proofs | every job proved | 5 of 5 jobs pass: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
 | CI run time | 10 min for lint, test and elab, 30 min in all | lint, test and elab 10.7 min (643 s, of which `make test` 606 s), all checks 20.9 min (1,252 s), on a clean clone with an empty HOME on the 8-core machine with two low-priority Yosys runs beside it (other jobs joined during coverage and mutants); the 10-minute aim is missed by 43 s | `.ci/run` |
-| synthesis at 440 MHz | no negative slack at the slow corner | full default build 1,499,733 cells, 182,252 flops, 195,494 um^2, worst setup slack 46.6 ps at WC before placement (APB read path from `paddr` to `prdata`, through both port budgets), no failing endpoint; units alone: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827, all met | `make synth`, `make synth UNIT=...` |
-| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the final RTL: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in 4,164 cycles), in 1,810 s; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 669 s | `make gl` |
+| synthesis at 440 MHz | no negative slack at the slow corner | on the RTL before the shared units were made generic: full default build 1,499,733 cells, 182,252 flops, 195,494 um^2, worst setup slack 46.6 ps at WC before placement (APB read path from `paddr` to `prdata`, through both port budgets), no failing endpoint; units alone: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827, all met | `make synth`, `make synth UNIT=...` |
+| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the RTL before the shared units were made generic: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in the 4,164 cycles then checked, outside three cycles of a set), in 1,810 s; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 669 s | `make gl` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | CRC (451 cells), deskew FIFO (6,299) and region sorter (13,873) pass at WC and BC, worst setup slack 22.6 ps at WC and worst hold 21.2 ps at WC, no DRC, no unrouted net; larger units not laid out (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
 
+### Track finder
+
+Figures were measured on the default build (`N_QPT` 16, `N_PHI` 32, `N_STUBS` 64, `ORBIT_BX` of 72 in the
+testbench) unless the row says otherwise. Every top-level scenario compares every output word at its cycle, every
+event status, every APB read and the `irq` level in every cycle with the reference model.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| event rate at full occupancy | one event per 66 cycles with 64 stubs on every link | 24 back-to-back events of 64 stubs on all six links (`full_occupancy`), and 37 back-to-back events with 64 kept tracks per lane, 2,819 tracks (`full_tracks`) | `make test` |
+| output header cycle | S + 199 for every event, also across commits | S + 199 on every event of every scenario, on all six builds | `make test` |
+| latency from the last input word to the last output word | at most 300 cycles | at most 206 cycles (at least 135) over 3,892 events of all top-level scenarios | `make test` |
+| fit accuracy against the NumPy float fit | 99% of output tracks with pT within the larger of 1% and one count, eta, phi and z0 within one count | 100% of 3,806 tracks from 600 generated events with hard tracks, pile-up and noise; the worst track is one count off in a field | `make test` (`tf_accuracy`) |
+| efficiency for single tracks (pT above 3 GeV, \|z0\| below 150 mm, six layers, software default configuration) | at least 95% | 99.0% of 10,000 tracks (the misses were fits that left their cell and were dropped as duplicates) | `make test` (`tf_accuracy`) |
+| single tracks output twice | at most 5% | 0.05% of the same 10,000 tracks | `make test` (`tf_accuracy`) |
+| events mixing two configurations | zero across 200 random commits | zero: 2,432 events in eight runs of 25 commits, each commit changing `sector_phi` and `chi2_cut` and about one in ten with a bad CRC, every event equal to the model of its own epoch | `make test` (`commits_a` to `commits_h`) |
+| candidate balance | exact on every event | exact on every event status of every scenario, against the model and summed by the testbench, and asserted in the design | `make test` |
+| chain with Dahlia-PF | Dahlia-PF takes every track frame with no link flag and counts every track | 48 Dahlia-PF frames with 1,067 tracks, up to 64 on each link, every frame equal to Dahlia-PF's model of the track finder's predicted frames, no flag, balance exact | `make test` (`tf_chain`) |
+| top-level and unit tests | all pass | 55 scenarios over six builds (`N_QPT` 8 and 32, `N_PHI` 16 and 64, `N_STUBS` 16 beside the default), the chain test, unit benches of the front (15,486 checks at the default build) and of the fit lane (2,205 checks) at two builds each, model self-tests and accuracy: 67 of 67 jobs | `make test` |
+| lint | clean | Verilator `-Wall` and slang clean on six builds | `make lint` |
+| elaboration | no latch, loop, undriven or multiply driven net | passes for `dpf_tf_top` at the default build | `make elab` |
+| planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed; M07, M08, M28 and M29 survive and are equivalent by reading (see known issues) | `make mutants` |
+| synthesis at 440 MHz | no negative slack at the slow corner | units alone, before placement: Hough edge unit 5,815 cells, worst setup slack 175.7 ps; candidate counter 2,103 cells, 1,218.1 ps; the rest below | `make synth UNIT=tf_...` |
+
 ## Known issues
 
 Failing tests and proofs that stay in the suite are listed in `dv/known_issues.txt`, and the runners report them
 without failing. The rest of the list is here.
+
+Dahlia-PF:
 
 - The full-design timing in the results table is from before placement, with ideal clocks and unbuffered resets
   (`make synth`, 118 minutes with the module hierarchy kept). Its hold report at BC shows flop-driven outputs such
@@ -152,6 +224,23 @@ without failing. The rest of the list is here.
   exact in every case.
 - `make elab` does not flag an undriven variable, because slang gives it its initial value. Verilator `-Wall` in
   `make lint` reports it.
-- The specification does not give the cycle in which an IRQ_STATUS bit is set relative to the last output word or
-  the orbit boundary, so the top-level tests leave IRQ_STATUS reads and the `irq` level unchecked within three
-  cycles of a set.
+
+Track finder:
+
+- `dpf_tf_top` was not synthesized whole. The flow's first synthesis step ran out of memory twice (15.9 GB when it
+  was stopped, then 10.5 GB against a 12 GB limit), so the block is synthesized unit by unit. The Hough column, the
+  readout lanes, the stub store, the output lanes, the status unit and the configuration are not synthesized yet.
+  The readout's find-first-set into the cell read is the path expected to be longest there.
+- No unit of the track finder is laid out yet, so the design review's layout run for finding T5 is open. Its coverage,
+  proofs and gate-level checks are not set up yet.
+- The output links and `status_valid` go low in the first cycle of a core reset, as the specification asks, so they
+  are gated by `rst_core` after their flops. That is a path from the `rst_core` port to output ports with no flop on
+  it.
+- Four mutants of `mutants/tf_table.csv` survive (M07 and M29 change a clamp where equality gives the same value, M08
+  the reset value of a register that is only read together with one that resets to 0, M28 an elaboration-time check
+  whose condition is false either way).
+- The reference model does not follow the commit phases to the cycle. It takes the end of a commit's copy as unknown
+  inside a window of a few cycles and moves a COMMIT write so that no orbit boundary falls in that window, so a copy
+  that finishes in the cycle just before an orbit boundary is not tested at top level. STATUS, LIVE, LAST_CRC and
+  counter reads within three cycles of a lock, a learn, a reset edge, a flip or a counter increment are not checked.
+  IRQ_STATUS and `irq` are checked in every cycle.
