@@ -6,3 +6,45 @@ fed a fixed byte stream, half from lines it classes as control logic, spread ove
 from the script's fixed operator list. `scripts/run_mutants.sh` applies each row to a copy under `build/mutants/`,
 builds it, runs the row's test, and records the outcome in the result column of its own copy of the table. A row is
 removed only when its mutant does not build or its line is gone, and later draws only add rows.
+
+## Track finder table
+
+`tf_table.csv` holds 30 rows of the same kind for the track finder and fitter, each naming a top-level scenario
+(`tf:SCENARIO`) or one of the two unit benches (`tfunit:front`, `tfunit:fit`). `make mutants` runs it with
+`MUTANT_TABLE=mutants/tf_table.csv MUTANT_WAIVERS=mutants/tf_waivers.csv`. The last full run killed 26 rows and
+left four survivors, none of which can be seen at the ports of its module, so no new test was written for them.
+
+| Row | Line | Result |
+| --- | --- | --- |
+| M07 | upper clamp of `min_layers` in `dpf_tf_front` | waived |
+| M08 | reset value of `current_valid_q` in `dpf_tf_readout` | proved equivalent by SymbiYosys |
+| M28 | latency check in `dpf_tf_fit_lane`, not generated either way | waived |
+| M29 | clamp of `n` in `dpf_tf_format` | proved equivalent by eqy |
+
+M08 is proved by `formal/tf_mutant_M08.sby`, which runs in `make formal` in about 13 s. It elaborates the readout
+with its default parameters twice, the second time from a copy in which `scripts/apply_mutant.py` plants the row,
+so the job fails if the line has moved. A Yosys `miter` drives both copies with the same inputs, `rst` included,
+and asserts in every cycle that the outputs agree. Both copies power up with every flop at zero. Output equality
+alone is not inductive, because the walk registers can hold a difference for many cycles while `active_q` is low,
+so every flop except `current_valid_q` is exposed as an output, and so is `emit` in its place. The smtbmc engine
+proves this by k-induction at depth 3. The job fails on M02 and M14, which change reset values that do reach the
+ports.
+
+M29 is proved by `formal/tf_mutant_M29.eqy` on `dpf_tf_format`, which takes about 200 s with two jobs and so is
+not part of `make formal`. Run it from the repository root:
+
+```
+eqy -f -j 2 -d build/formal/tf_mutant_M29 formal/tf_mutant_M29.eqy
+```
+
+The gate copy is written to `build/mutant_gates/M29`. All 150 partitions go to the `sby` strategy with the
+`abc pdr` engine and x-propagation on, because the `sat` strategy did not finish the partition of `krt_prod_q`
+behind the 19,132-bit configuration input within several minutes. The partition of `n` holds the `$gt` of gold
+and the `$ge` of gate. The same job with M24 planted instead fails on the partition of `z0_sum`.
+
+M07 and M28 are waived in `tf_waivers.csv` with the argument from the RTL. An eqy run on `dpf_tf_front` did not get
+through partitioning, because `read_slang` flattens the stub store and Hough array into 181,000 cells.
+
+The report counts a proved row only when `scripts/apply_mutant.py report` is given `--proved` with a list of the
+proved rows, and `scripts/run_mutants.sh` does not pass one yet, so `make mutants` still lists M08 and M29 as
+survivors.
