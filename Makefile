@@ -58,7 +58,7 @@ test:
 mutants:
 	status=0; \
 	scripts/run_mutants.sh $(BUILD)/mutants || status=1; \
-	MUTANT_TABLE=mutants/tf_table.csv MUTANT_WAIVERS=mutants/tf_waivers.csv \
+	MUTANT_TABLE=mutants/tf_table.csv MUTANT_WAIVERS=mutants/tf_waivers.csv MUTANT_PROVED=mutants/tf_proved.txt \
 	  scripts/run_mutants.sh $(BUILD)/mutants_tf || status=1; \
 	exit $$status
 

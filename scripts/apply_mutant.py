@@ -85,10 +85,16 @@ def read_known(path):
 
 
 def read_proved(path):
+    """Rows proved equivalent, one a line as ID TOOL, where TOOL names the proof (eqy or sby)"""
     if not path or not os.path.isfile(path):
-        return set()
+        return {}
+    proved = {}
     with open(path, encoding="utf-8") as handle:
-        return {line.strip() for line in handle if line.strip()}
+        for line in handle:
+            words = line.split()
+            if words:
+                proved[words[0]] = words[1] if len(words) > 1 else "eqy"
+    return proved
 
 
 def report(args):
@@ -122,7 +128,7 @@ def report(args):
         row["seconds"] = seconds
         counts[result] = counts.get(result, 0) + 1
         if result == "survived" and row["id"] in proved:
-            print(f"{row['id']} survived, proved equivalent by eqy")
+            print(f"{row['id']} survived, proved equivalent by {proved[row['id']]}")
         elif result == "survived" and row["id"] in waivers:
             print(f"{row['id']} survived, waived: {waivers[row['id']]}")
         elif result == "survived" and row["id"] in known:

@@ -141,6 +141,6 @@ jobs+=("${late[@]}")
 echo "running $(wc -l <<<"$rows") mutants, $parallel at a time, time-out $limit s"
 printf '%s\n' "${jobs[@]}" | xargs -P "$parallel" -L 1 bash -c 'run_one "$@"' _
 
-report_args=(--waivers "${MUTANT_WAIVERS:-mutants/waivers.csv}")
+report_args=(--waivers "${MUTANT_WAIVERS:-mutants/waivers.csv}" --proved "${MUTANT_PROVED:-}")
 [ "$baseline" = "1" ] || report_args+=(--no-baseline)
 python3 scripts/apply_mutant.py report "$table" "$out" "${report_args[@]}"

@@ -45,6 +45,5 @@ and the `$ge` of gate. The same job with M24 planted instead fails on the partit
 M07 and M28 are waived in `tf_waivers.csv` with the argument from the RTL. An eqy run on `dpf_tf_front` did not get
 through partitioning, because `read_slang` flattens the stub store and Hough array into 181,000 cells.
 
-The report counts a proved row only when `scripts/apply_mutant.py report` is given `--proved` with a list of the
-proved rows, and `scripts/run_mutants.sh` does not pass one yet, so `make mutants` still lists M08 and M29 as
-survivors.
+`tf_proved.txt` lists the proved rows with the tool of each proof, and `make mutants` hands it to the report, which
+counts a survivor in that list as proved equivalent. The M29 proof itself runs only by hand, with the command above.
