@@ -79,6 +79,9 @@ list_tf_hough_count = rtl/dpf_tf.f
 unit_tf_fit_lane = dpf_tf_fit_lane_flat N_QPT 16 N_PHI 32
 list_tf_fit_lane = rtl/dpf_tf.f
 wrap_tf_fit_lane = syn/wrap/dpf_tf_fit_lane_flat.sv
+unit_tf_readout = dpf_tf_readout_flat N_COLUMNS 8 N_PHI 32 FIRST_COLUMN 7 DESCENDING 1
+list_tf_readout = rtl/dpf_tf.f
+wrap_tf_readout = syn/wrap/dpf_tf_readout_flat.sv
 
 ifneq ($(UNIT),)
   ifeq ($(unit_$(UNIT)),)

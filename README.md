@@ -183,7 +183,7 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | top-level and unit tests | all pass | 55 scenarios over six builds (`N_QPT` 8 and 32, `N_PHI` 16 and 64, `N_STUBS` 16 beside the default), the chain test, unit benches of the front (15,486 checks at the default build) and of the fit lane (2,205 checks) at two builds each, model self-tests and accuracy: 67 of 67 jobs | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on six builds | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | passes for `dpf_tf_top` at the default build | `make elab` |
-| planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed; M07, M08, M28 and M29 survive and are equivalent by reading (see known issues) | `make mutants` |
+| planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, run by `make formal`; M29 by eqy on the formatter, run by hand in 200 s), 2 waived with their reasons (M07, M28) | `make mutants` |
 | synthesis at 440 MHz | no negative slack at the slow corner | units alone, before placement: Hough edge unit 5,815 cells, worst setup slack 175.7 ps; candidate counter 2,103 cells, 1,218.1 ps; the rest below | `make synth UNIT=tf_...` |
 
 ## Known issues
@@ -236,9 +236,10 @@ Track finder:
 - The output links and `status_valid` go low in the first cycle of a core reset, as the specification asks, so they
   are gated by `rst_core` after their flops. That is a path from the `rst_core` port to output ports with no flop on
   it.
-- Four mutants of `mutants/tf_table.csv` survive (M07 and M29 change a clamp where equality gives the same value, M08
-  the reset value of a register that is only read together with one that resets to 0, M28 an elaboration-time check
-  whose condition is false either way).
+- Two mutants of `mutants/tf_table.csv` are waived rather than proved (M07 changes a clamp where equality gives the
+  same value, M28 an elaboration-time check whose condition is false either way), because eqy did not get through
+  partitioning the front in 13 minutes and was not tried on the fit lane. The eqy proof of M29 is not part of
+  `make formal`, because it takes 200 s.
 - The reference model does not follow the commit phases to the cycle. It takes the end of a commit's copy as unknown
   inside a window of a few cycles and moves a COMMIT write so that no orbit boundary falls in that window, so a copy
   that finishes in the cycle just before an orbit boundary is not tested at top level. STATUS, LIVE, LAST_CRC and
