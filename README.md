@@ -158,7 +158,7 @@ says otherwise.
 | CI run time | 10 min for lint, test and elab, 30 min in all | lint, test and elab 10.7 min (643 s, of which `make test` 606 s), all checks 20.9 min (1,252 s), on a clean clone with an empty HOME on the 8-core machine with two low-priority Yosys runs beside it (other jobs joined during coverage and mutants); the 10-minute aim is missed by 43 s | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | on the RTL before the shared units were made generic: full default build 1,499,733 cells, 182,252 flops, 195,494 um^2, worst setup slack 46.6 ps at WC before placement (APB read path from `paddr` to `prdata`, through both port budgets), no failing endpoint; units alone: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827, all met | `make synth`, `make synth UNIT=...` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the RTL before the shared units were made generic: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in the 4,164 cycles then checked, outside three cycles of a set), in 1,810 s; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 669 s | `make gl` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | CRC (451 cells), deskew FIFO (6,299) and region sorter (13,873) pass at WC and BC, worst setup slack 22.6 ps at WC and worst hold 21.2 ps at WC, no DRC, no unrouted net; larger units not laid out (see known issues) | `make pnr` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | nine units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC; the other units are not laid out (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
@@ -193,6 +193,10 @@ without failing. The rest of the list is here.
 
 Dahlia-PF:
 
+- The full-design synthesis and the gate-level checks in the results table ran on the RTL before the shared units
+  were made generic and before the pile-up sum change. Neither was rerun since. Dahlia-PF's whole test list, lint,
+  elaboration and proofs pass on the current RTL.
+
 - The full-design timing in the results table is from before placement, with ideal clocks and unbuffered resets
   (`make synth`, 118 minutes with the module hierarchy kept). Its hold report at BC shows flop-driven outputs such
   as `out_data` 23 ps short of the 68 ps that `syn/constraint.sdc` asks an output to hold after the edge. The
@@ -202,16 +206,39 @@ Dahlia-PF:
   64-term list sums, and both were restructured before this run.
 - The unit figures in the results table come from the flow's synthesis of each unit with the configuration,
   constraints and timing commands that `make synth UNIT=...` runs.
-- `make pnr` lays out the units under about 30,000 cells, one at a time from `syn/config.mk` and
-  `syn/constraint.sdc`, by default the CRC (451 cells), the deskew FIFO (6,299 cells) and the region sorter (13,873
-  cells). All three met every criterion at WC and BC (region sorter worst setup slack 22.6 ps at WC, on a path from
-  its insert ports to lost_home with no flop in between; no DRC, no unrouted net). The other units are not laid out,
-  because the region sorter alone took 80 minutes and 4.8 GB to lay out on this machine and `make synth UNIT=...`
-  puts the others well above it (APB register file 38,033 cells, commit engine 76,589, merge 112,161, linker lane
-  214,883, ranking 258,264, pile-up lane 322,827).
+- `make pnr` lays out single units of the default build one at a time, with two flow cores, from `syn/config.mk` and
+  `syn/constraint.sdc`. A unit with interface ports is laid out through a flat-ported wrapper in `syn/wrap`, which
+  drives only the configuration fields the unit reads. The CRC, deskew FIFO and region sorter met every criterion in
+  an earlier round, where the region sorter took 80 minutes and 4.8 GB. The units added since also meet every
+  criterion, with these figures on this machine while it was shared:
+
+  | Unit | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes | Peak GB |
+  | --- | --- | --- | --- | --- | --- | --- | --- |
+  | timing | 344 | 624.3 | 52.7 | 780.4 | 33.6 | 4.7 | 1.07 |
+  | link receiver | 345 | 698.6 | 52.0 | 813.1 | 30.1 | 4.8 | 1.06 |
+  | linker distance | 793 | 1122.2 | 24.2 | 1377.5 | 36.0 | 6.0 | 1.18 |
+  | pile-up term | 2,411 | 918.7 | 19.5 | 1284.9 | 36.8 | 25.0 | 1.57 |
+  | pile-up sum | 10,183 | 973.1 | 24.9 | 1314.9 | 26.6 | 48.5 | 4.20 |
+  | pile-up weight | 9,430 | 382.9 | 19.0 | 1036.6 | 29.9 | 57.1 | 3.90 |
+
+  The pile-up weight unit and the output formatter have about 2,400 and 4,500 ports, more than the die edge takes at
+  50% utilization, so they are laid out at 25%. The first layout of the pile-up sum missed hold: its first adder
+  level registered the high halves of the input terms as they came, the clock tree grew to four buffers over its
+  3,236 flops, 798 paths from the ports missed hold by up to 89.1 ps, and the flow's hold repair stopped at its buffer
+  limit with -29.4 ps left. The sum now adds both halves in the first stage and the low carry in the second, with the
+  same latency and results, which leaves 2,615 flops and puts an adder on every input path, and the second layout
+  passes. The output formatter (23,776 cells), vertex (28,021), region route (15,480), event builder (33,292) and APB
+  register file (38,033) are not laid out, for lack of time; their wrappers and `syn/config.mk` entries are in place.
+  The linker's resolve stage (98,800 cells), the commit engine (76,589), the sorter's merge (112,161) and ranking
+  (258,264) stages and the lanes are above 40,000 cells, and the sorter has no smaller stage that stands alone as a
+  module.
 - `make gl` builds every unit of the netlist as a Verilator protected library, because the whole netlist does not
-  fit in memory. Whether those libraries take the testbench's random initial values (`+verilator+rand+reset`) or
-  start from zero was not checked.
+  fit in memory. The libraries take the testbench's random initial values: their models are created in the
+  testbench's own Verilator context, so `+verilator+rand+reset+2` and the seed reach them, and every instance gets
+  values of its own. `make gl` checks this first on a probe of 16 ASAP7 flops that is converted and built exactly
+  like a unit (it reads 00ff without the option, because its low eight flops are inverted, and 6491 and 03fc under
+  seeds 1 and 2). The full `make gl` has not been rerun since the probe was added, and its netlist predates the
+  pile-up sum change and the generic shared units.
 - `make lint test elab` takes 10.7 minutes on a clean clone on an otherwise idle 8-core machine, against an aim of
   10 (the whole `.ci/run` takes 20.9 minutes, against 30). The test stage is bound by its 16 Verilator builds (8 top-level
   builds and 8 unit benches, 2 to 4.5 minutes each) on 7 job slots. This was the second measurement; the first, on
