@@ -73,7 +73,8 @@ module dpf_tf_hough_column
   end
 
   // Cells
-  dpf_tf_cell_t [N_LAYERS-1:0] cell_q[BUFFERS][N_PHI];
+  // Packed, so that synthesis keeps the cells as flops rather than inferring a memory
+  dpf_tf_cell_t [BUFFERS-1:0][N_PHI-1:0][N_LAYERS-1:0] cell_q;
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
     logic fill_here;
@@ -108,7 +109,7 @@ module dpf_tf_hough_column
   // Candidate bits from the next state of the fill buffer
   // Buffer reads are written as two-way selects, because an indexed read of the unpacked buffer array made the
   // elaboration build a multiplexer over the whole buffer for every bit.
-  logic [N_PHI-1:0] cand_q[BUFFERS];
+  logic [BUFFERS-1:0][N_PHI-1:0] cand_q;
   logic [BUFFERS-1:0] nonempty_q;
   logic [N_PHI-1:0] cand_next;
 

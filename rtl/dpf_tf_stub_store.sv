@@ -17,7 +17,8 @@ module dpf_tf_stub_store
     dpf_tf_fetch_if.store fetch1
 );
 
-  dpf_tf_stub_t stub_q[STORE_BUFFERS][N_LAYERS][N_STUBS];
+  // Packed, so that synthesis keeps the stubs as flops rather than inferring a memory
+  dpf_tf_stub_t [STORE_BUFFERS-1:0][N_LAYERS-1:0][N_STUBS-1:0] stub_q;
 
   // Requests past the last buffer or ID read as zero, so no index leaves the array
   function automatic dpf_tf_stub_t read_stub(input logic [1:0] buffer, input logic [2:0] layer,
