@@ -73,8 +73,11 @@ module dpf_event_builder_chk
     assert property (@(posedge clk) disable iff (rst) fifo_count[l] <= FIFO_COUNT_W'(LINK_WINDOW));
     a_no_underflow :
     assert property (@(posedge clk) disable iff (rst) fifo_pop[l] |-> fifo_valid[l]);
+    // A push in a reset cycle is dropped by the reset, so the step is checked only after a cycle out of reset
     a_count_step :
-    assert property (@(posedge clk) disable iff (rst) fifo_count[l] == $past(
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        rst
+    ) |-> fifo_count[l] == $past(
         fifo_count[l]
     ) + FIFO_COUNT_W'($past(
         push[l]

@@ -159,7 +159,9 @@ module dump_tf_pkg;
     end
     for (int unsigned i = 0; i < TF_CFG_WORDS; i++) begin
       for (int unsigned b = 0; b < 32; b++) begin
-        words = '0;
+        for (int unsigned j = 0; j < TF_CFG_WORDS; j++) begin
+          words[j] = '0;
+        end
         words[i][b] = 1'b1;
         cfg = dpf_tf_cfg_decode(words);
         for (int unsigned k = 0; k < FIELDS; k++) begin
