@@ -184,7 +184,7 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | lint | clean | Verilator `-Wall` and slang clean on six builds | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | passes for `dpf_tf_top` at the default build | `make elab` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, run by `make formal`; M29 by eqy on the formatter, run by hand in 200 s), 2 waived with their reasons (M07, M28) | `make mutants` |
-| synthesis at 440 MHz | no negative slack at the slow corner | units alone, before placement, no failing endpoint: Hough column 33,154 cells (5,537 flops), worst setup slack 664.1 ps; Hough edge unit 5,815 cells, 175.7 ps; readout lane 11,258 cells, 1,051.0 ps; candidate counter 2,103 cells, 1,218.1 ps | `make synth UNIT=tf_hough_column` and likewise `tf_hough_stub`, `tf_readout`, `tf_hough_count` |
+| synthesis at 440 MHz | no negative slack at the slow corner | units alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; Hough column 33,154 cells (5,537 flops), 664.1 ps; Hough edge unit 5,815 cells, 175.7 ps; readout lane 11,258 cells, 1,051.0 ps; candidate counter 2,103 cells, 1,218.1 ps | `make synth UNIT=tf_fit_lane` and likewise `tf_hough_column`, `tf_hough_stub`, `tf_readout`, `tf_hough_count` |
 
 ## Known issues
 
@@ -258,9 +258,8 @@ Track finder:
   was stopped, then 10.5 GB against a 12 GB limit) on an earlier version whose Hough cells and stub store were
   unpacked arrays, which the flow takes for memories (the Hough column alone was refused as a 5,376-bit memory). Both
   are packed now, and the whole block was not tried again. The stub store, the output lanes, the status unit and the
-  configuration are not synthesized. The fit lane met 440 MHz with 149 ps to spare (182,002 cells) in a run with a
-  private configuration equal to `syn/config.mk`; the run of `make synth UNIT=tf_fit_lane` had not finished its
-  timing report when these figures were written.
+  configuration are not synthesized. Before placement the flop-driven outputs of the units miss the SDC's output hold
+  by about 23 ps at BC, as in Dahlia-PF's full-design run; the layout's hold repair is meant for that.
 - No unit of the track finder is laid out yet, so the design review's layout run for finding T5 is open. Its coverage,
   proofs and gate-level checks are not set up yet.
 - The output links and `status_valid` go low in the first cycle of a core reset, as the specification asks, so they
