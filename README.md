@@ -258,8 +258,9 @@ Track finder:
   was stopped, then 10.5 GB against a 12 GB limit) on an earlier version whose Hough cells and stub store were
   unpacked arrays, which the flow takes for memories (the Hough column alone was refused as a 5,376-bit memory). Both
   are packed now, and the whole block was not tried again. The stub store, the output lanes, the status unit and the
-  configuration are not synthesized. Before placement the flop-driven outputs of the units miss the SDC's output hold
-  by about 23 ps at BC, as in Dahlia-PF's full-design run; the layout's hold repair is meant for that.
+  configuration are not synthesized. The hold report before placement shows flop-driven outputs 23 ps short of the
+  SDC's output hold (Hough edge unit), as in Dahlia-PF's full-design run. No track finder unit has been through the
+  layout's hold repair.
 - No unit of the track finder is laid out yet, so the design review's layout run for finding T5 is open. Its coverage,
   proofs and gate-level checks are not set up yet.
 - The output links and `status_valid` go low in the first cycle of a core reset, as the specification asks, so they
