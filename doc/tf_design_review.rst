@@ -37,7 +37,7 @@ names are top-level scenarios of ``dv/tf/model/tf_gen.py`` run by ``make test``.
      - high
      - 128 entries. The peak is 198 - R0 - FIT_LAT words (69 in this design) and a bound checker asserts that the
        FIFO never overflows.
-     - ``full_occupancy`` (64 kept tracks per lane in every event, back to back)
+     - ``full_tracks`` (64 kept tracks per lane in every event, back to back)
    * - T4
      - Lane 0 walked from -x_max towards 0, so a negative jet with 70 candidates truncated a high-pT track next to
        x = 0 that the same event with positive charge kept.

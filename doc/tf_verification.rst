@@ -140,6 +140,18 @@ Dahlia-PF frame must have no flag on links 0 and 1, and its represented objects 
 tracks that the track finder sent in that event. The generator also refuses traffic that Dahlia-PF's model would
 flag.
 
+Unit benches and mutants
+------------------------
+
+The Hough fill and readout (``dv/tf/unit/front``) and the fit lane (``dv/tf/unit/fit``) have benches of their own,
+because they hold most of the arithmetic and ordering of the block. Each drives its unit through its interfaces and
+compares every candidate, count or fit result with the pure functions of the same reference model. Both run in
+``make test`` at two builds each.
+
+``mutants/tf_table.csv`` holds 30 one-line faults drawn once across the units, half in control logic, each with the
+test that must catch it, and ``make mutants`` runs them on copies of the RTL. Rows that survive are proved equivalent
+(``mutants/tf_proved.txt``) or waived with a reason (``mutants/tf_waivers.csv``).
+
 Design review tests
 -------------------
 
