@@ -152,7 +152,7 @@ says otherwise.
 | boundary particles | output as inside one region | five particle kinds across every phi boundary, the phi wrap and an eta boundary, both ways round, on 8 builds | `make test` (`boundary_scan`) |
 | top-level tests | all pass | 72 of 72 over 8 builds (4 to 9 regions, 16 to 32 tracks), with `irq` checked in every cycle (949,097 cycles) and every IRQ_STATUS read exactly, and 8 of 8 unit testbench runs | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
-| line and branch coverage | 90% | 99.5% (lines 428 of 428, branches 477 of 482), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
+| line and branch coverage | 90% | 99.5% (lines 426 of 426, branches 483 of 488), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
 | formal proofs | every job proved | 5 of 5 jobs pass: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
 | CI run time | 10 min for lint, test and elab, 30 min in all | both blocks together: lint, test and elab 21.8 min (1,308 s, of which `make test` 1,205 s), all checks 40.7 min (2,442 s), on a clean clone with an empty HOME on the 8-core machine with two synthesis runs beside it; both aims are missed | `.ci/run` |
