@@ -155,7 +155,7 @@ says otherwise.
 | line and branch coverage | 90% | 99.5% (lines 426 of 426, branches 483 of 488), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
 | formal proofs | every job proved | 5 of 5 jobs pass: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
-| CI run time | 10 min for lint, test and elab, 30 min in all | both blocks together: lint, test and elab 21.8 min (1,308 s, of which `make test` 1,205 s), all checks 40.7 min (2,442 s), on a clean clone with an empty HOME on the 8-core machine with two synthesis runs beside it; both aims are missed | `.ci/run` |
+| CI run time | 10 min for lint, test and elab, 30 min in all | both blocks together: lint, test and elab 20.8 min (1,245 s, of which `make test` 1,182 s), all checks 40.2 min (2,412 s), on a clean clone with an empty HOME on the otherwise idle 8-core machine; both aims are missed | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | on the RTL before the shared units were made generic: full default build 1,499,733 cells, 182,252 flops, 195,494 um^2, worst setup slack 46.6 ps at WC before placement (APB read path from `paddr` to `prdata`, through both port budgets), no failing endpoint; units alone: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827, all met | `make synth`, `make synth UNIT=...` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the RTL before the shared units were made generic: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in the 4,164 cycles then checked, outside three cycles of a set), in 1,810 s; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 669 s | `make gl` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | nine units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC; the other units are not laid out (see known issues) | `make pnr` |
@@ -239,13 +239,13 @@ Dahlia-PF:
   like a unit (it reads 00ff without the option, because its low eight flops are inverted, and 6491 and 03fc under
   seeds 1 and 2). The full `make gl` has not been rerun since the probe was added, and its netlist predates the
   pile-up sum change and the generic shared units.
-- `.ci/run` misses both of its time aims. With both blocks, lint, test and elab took 21.8 minutes (aim 10) and all
-  checks 40.7 minutes (aim 30) on a clean clone with an empty HOME, with two synthesis runs beside it. That run was on
-  the commit before the last fixes (the track finder's `resets` scenario and the register header check failed there,
-  and so did the baseline of the mutant that `resets` catches; all three pass since). The test stage is bound by its
+- `.ci/run` misses both of its time aims. With both blocks, lint, test and elab took 20.8 minutes (aim 10) and all
+  checks 40.2 minutes (aim 30) on a clean clone with an empty HOME on the otherwise idle machine. In that run every
+  check passed except `make coverage`, whose exclusion list still named the lines that the generic units had moved;
+  the list was corrected and the report, rerun on the same coverage data, passes. The test stage is bound by its
   Verilator builds: 8 Dahlia-PF top-level builds, 8 Dahlia-PF unit benches, 6 track finder builds, 4 track finder
   unit benches and the chain build, 1.5 to 4.5 minutes each on 7 job slots. Dahlia-PF alone took 10.7 minutes for
-  lint, test and elab on an idle machine.
+  lint, test and elab.
 - A boundary particle is output exactly once only under the conditions of the interface specification ("Boundary
   particles"). Outside them, for example when one of its objects is truncated in one region or another object lies
   in the linking cone, its energy can appear twice or not at all. This is how the specification defines linking in
