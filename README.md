@@ -153,7 +153,7 @@ says otherwise.
 | top-level tests | all pass | 72 of 72 over 8 builds (4 to 9 regions, 16 to 32 tracks), with `irq` checked in every cycle (949,097 cycles) and every IRQ_STATUS read exactly, and 8 of 8 unit testbench runs | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
 | line and branch coverage | 90% | 99.5% (lines 426 of 426, branches 483 of 488), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
-| formal proofs | every job proved | 5 of 5 jobs pass: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
+| formal proofs | every job proved | 6 of 6 jobs pass, among them the track finder's M08 mutant miter (k-induction depth 3); Dahlia-PF's 5: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
 | CI run time | 10 min for lint, test and elab, 30 min in all | both blocks together: lint, test and elab 20.8 min (1,245 s, of which `make test` 1,182 s), all checks 40.2 min (2,412 s), on a clean clone with an empty HOME on the otherwise idle 8-core machine; both aims are missed | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | on the RTL before the shared units were made generic: full default build 1,499,733 cells, 182,252 flops, 195,494 um^2, worst setup slack 46.6 ps at WC before placement (APB read path from `paddr` to `prdata`, through both port budgets), no failing endpoint; units alone: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827, all met | `make synth`, `make synth UNIT=...` |
