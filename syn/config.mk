@@ -37,7 +37,6 @@ UNIT ?=
 unit_crc32 = dpf_crc32
 unit_deskew_fifo = dpf_deskew_fifo WIDTH 71 DEPTH 17
 unit_region_sorter = dpf_region_sorter DEPTH 24 INSERTS 2
-unit_apb_regs = dpf_apb_regs N_REGIONS 6 N_TRK 24 N_HAD 16 N_EM 12 N_MU 4 ORBIT_BX 3564
 unit_commit_engine = dpf_commit_engine N_REGIONS 6
 unit_sort_rank = dpf_sort_rank N_CAND 56
 unit_sort_merge = dpf_sort_merge SLOT_W 6
@@ -49,10 +48,11 @@ unit_puppi_sum = dpf_puppi_sum N 24 ACC_W 54
 unit_puppi_weight = dpf_puppi_weight ACC_W 54
 unit_linker_resolve = dpf_linker_resolve N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
 
-# The weight table and the output frame come in on about 2,400 and 4,500 pins, which at 50% utilization is more
-# than the die edge takes
+# The weight table, the output frame and the register file's shadow bank take about 2,400, 4,500 and 8,300 pins,
+# which at 50% utilization is more than the die edge takes
 utilization_puppi_weight = 25
 utilization_output = 25
+utilization_apb_regs = 25
 
 # Units with interface ports
 # These are laid out through a flat-ported wrapper under syn/wrap, named by wrap_<unit> and read after the RTL
@@ -68,6 +68,8 @@ unit_event_builder = dpf_event_builder_flat
 wrap_event_builder = syn/wrap/dpf_event_builder_flat.sv
 unit_region_route = dpf_region_route_flat N_REGIONS 6
 wrap_region_route = syn/wrap/dpf_region_route_flat.sv
+unit_apb_regs = dpf_apb_regs_flat N_REGIONS 6 N_TRK 24 N_HAD 16 N_EM 12 N_MU 4 ORBIT_BX 3564
+wrap_apb_regs = syn/wrap/dpf_apb_regs_flat.sv
 
 # Track finder units, read from the track finder's file list
 unit_tf_hough_column = dpf_tf_hough_column N_PHI 32
