@@ -26,5 +26,20 @@ verilator --cc --exe --main --timing --assert -O2 \
 
 # The generated C++ is compiled without optimization: it builds several times faster and the tests are
 # short, so the slower simulation costs less than the build would
-make -C "$dir/obj" -f "V$top.mk" -j "${BUILD_JOBS:-$(nproc)}" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
-  >>"$dir/build.log" 2>&1 || failed
+make_args=(-C "$dir/obj" -f "V$top.mk" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+if ! make -q "${make_args[@]}" >/dev/null 2>&1; then
+  # A precompiled header emptied below must be made again before anything is compiled against it
+  find "$dir/obj" -maxdepth 1 -name '*.gch' -size 0 -delete
+  make "${make_args[@]}" -j "${BUILD_JOBS:-$(nproc)}" >>"$dir/build.log" 2>&1 || failed
+fi
+
+# The two precompiled headers are nine tenths of a build folder (about 150 MB of 155 MB for a small
+# testbench). They are emptied once the binary is linked, with their times kept, so that make still
+# finds an unchanged build up to date.
+for header in "$dir"/obj/*.gch; do
+  [ -s "$header" ] || continue
+  touch -r "$header" "$header.time"
+  : >"$header"
+  touch -r "$header.time" "$header"
+  rm -f "$header.time"
+done

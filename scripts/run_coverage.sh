@@ -59,6 +59,8 @@ if [ $stale -eq 1 ]; then
     tail -n 40 "$sim_dir/build.log" >&2
     fail "build failed, see $sim_dir/build.log"
   }
+  # The binary's time decides the next build, so the compiler's intermediate files are not kept
+  rm -rf "$sim_dir/obj"
 fi
 
 # Scenarios

@@ -52,6 +52,10 @@ run_one() {
   finish() {
     echo -e "$key\t$1\t$(($(date +%s) - start))" >"$dir/outcome"
     echo "$key $test: $1 ($(($(date +%s) - start)) s)"
+    # A mutant's copy and builds are not needed after its verdict, only its logs
+    if [[ $key != base:* ]]; then
+      rm -rf "$copy/rtl" "$copy/dv" "$copy/build"
+    fi
   }
 
   if [[ $key != base:* ]]; then
@@ -143,4 +147,8 @@ printf '%s\n' "${jobs[@]}" | xargs -P "$parallel" -L 1 bash -c 'run_one "$@"' _
 
 report_args=(--waivers "${MUTANT_WAIVERS:-mutants/waivers.csv}" --proved "${MUTANT_PROVED:-}")
 [ "$baseline" = "1" ] || report_args+=(--no-baseline)
-python3 scripts/apply_mutant.py report "$table" "$out" "${report_args[@]}"
+status=0
+python3 scripts/apply_mutant.py report "$table" "$out" "${report_args[@]}" || status=$?
+# The baseline's builds go too once the report is written
+rm -rf "$out/base/build"
+exit $status
