@@ -84,6 +84,18 @@ wrap_tf_fit_lane = syn/wrap/dpf_tf_fit_lane_flat.sv
 unit_tf_readout = dpf_tf_readout_flat N_COLUMNS 8 N_PHI 32 FIRST_COLUMN 7 DESCENDING 1
 list_tf_readout = rtl/dpf_tf.f
 wrap_tf_readout = syn/wrap/dpf_tf_readout_flat.sv
+unit_tf_stub_store = dpf_tf_stub_store_flat N_STUBS 64
+list_tf_stub_store = rtl/dpf_tf.f
+wrap_tf_stub_store = syn/wrap/dpf_tf_stub_store_flat.sv
+unit_tf_output = dpf_tf_output_flat
+list_tf_output = rtl/dpf_tf.f
+wrap_tf_output = syn/wrap/dpf_tf_output_flat.sv
+unit_tf_status = dpf_tf_status_flat
+list_tf_status = rtl/dpf_tf.f
+wrap_tf_status = syn/wrap/dpf_tf_status_flat.sv
+unit_tf_config = dpf_tf_config_flat N_QPT 16 N_PHI 32 N_STUBS 64 ORBIT_BX 3564
+list_tf_config = rtl/dpf_tf.f
+wrap_tf_config = syn/wrap/dpf_tf_config_flat.sv
 
 ifneq ($(UNIT),)
   ifeq ($(unit_$(UNIT)),)
