@@ -20,19 +20,16 @@ module dpf_tf_stub_store
   // Packed, so that synthesis keeps the stubs as flops rather than inferring a memory
   dpf_tf_stub_t [STORE_BUFFERS-1:0][N_LAYERS-1:0][N_STUBS-1:0] stub_q;
 
+  localparam int unsigned BUFFER_INDEX_W = $clog2(STORE_BUFFERS);
+  localparam int unsigned ID_INDEX_W = $clog2(N_STUBS);
+
   // Requests past the last buffer or ID read as zero, so no index leaves the array
   function automatic dpf_tf_stub_t read_stub(input logic [1:0] buffer, input logic [2:0] layer,
                                              input logic [STUB_ID_W-1:0] id);
-    dpf_tf_stub_t stub;
-    stub = '0;
-    for (int unsigned b = 0; b < STORE_BUFFERS; b++) begin
-      for (int unsigned i = 0; i < N_STUBS; i++) begin
-        if (buffer == 2'(b) && id == STUB_ID_W'(i)) begin
-          stub = stub_q[b][layer][i];
-        end
-      end
+    if (32'(buffer) >= STORE_BUFFERS || 32'(id) >= N_STUBS) begin
+      return '0;
     end
-    return stub;
+    return stub_q[buffer[BUFFER_INDEX_W-1:0]][layer][id[ID_INDEX_W-1:0]];
   endfunction
 
   // Write
