@@ -7,8 +7,14 @@ Unit testbenches can call one stage (regionize, vertex, link_region, puppi_regio
 
 import bisect
 import math
+import os
+import sys
 import zlib
 from collections import namedtuple
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+
+import stimulus  # noqa: E402
 
 # Schedule
 BX_CYCLES = 11
@@ -820,90 +826,21 @@ class Commit:
         self.maybe_since = None
 
 
-class Apb:
-    """One APB transfer. data and err are filled in by the model when left as None."""
-
-    def __init__(self, cycle, addr, write, data=None, strb=0xF, err=None):
-        self.cycle = cycle
-        self.addr = addr
-        self.write = write
-        self.data = data
-        self.strb = strb
-        self.err = err
-        self.query = None
+class Apb(stimulus.Apb):
+    """One APB transfer, given by its setup cycle."""
 
     @property
     def access(self):
         return self.cycle + 1
 
 
-class Stimulus:
-    def __init__(self, build):
-        self.build = build
-        self.resets = []
-        self.timing_start = None
-        self.overrides = {}
-        self.words = {}
-        self.apb = []
-        self.end = None
-        self.comments = []
+class Stimulus(stimulus.Stimulus):
+    apb_class = Apb
 
-    def reset(self, cycle, core, apb):
-        self.resets.append((cycle, int(core), int(apb)))
-
-    def timing(self, cycle):
-        self.timing_start = cycle
-
-    def marker_override(self, cycle, bx, orbit):
-        self.overrides[cycle] = (int(bx), int(orbit))
-
-    def word(self, cycle, link, eoe, word):
-        slots = self.words.setdefault(cycle, {})
-        if link in slots:
-            raise ValueError("two words on link %d in cycle %d" % (link, cycle))
-        slots[link] = (int(eoe), word)
-
-    def write(self, cycle, addr, data, strb=0xF):
-        op = Apb(cycle, addr, True, data & 0xFFFFFFFF, strb)
-        self.apb.append(op)
-        return op
-
-    def read(self, cycle, addr):
-        op = Apb(cycle, addr, False)
-        self.apb.append(op)
-        return op
-
-    def markers(self, cycle):
-        bx = orbit = 0
-        if self.timing_start is not None and cycle >= self.timing_start:
-            offset = cycle - self.timing_start
-            bx = int(offset % BX_CYCLES == 0)
-            orbit = int(offset % self.build.orbit_cycles == 0)
-        return self.overrides.get(cycle, (bx, orbit))
-
-    def lines(self):
+    def header_lines(self):
         b = self.build
-        out = ["# " + text for text in self.comments]
-        out += ["P N_REGIONS %d" % b.n_regions, "P N_TRK %d" % b.n_trk, "P ORBIT_BX %d" % b.orbit_bx,
-                "P OUT_OFFSET %d" % b.out_offset, "P END %d" % self.end]
-        timed = []
-        for cycle, core, apb in self.resets:
-            timed.append((cycle, 0, "R %d %d %d" % (cycle, core, apb)))
-        if self.timing_start is not None:
-            timed.append((self.timing_start, 1, "T %d" % self.timing_start))
-        for cycle, (bx, orbit) in self.overrides.items():
-            timed.append((cycle, 2, "TX %d %d %d" % (cycle, bx, orbit)))
-        for cycle, slots in self.words.items():
-            for link, (eoe, word) in sorted(slots.items()):
-                timed.append((cycle, 3, "L %d %d %d %016x" % (cycle, link, eoe, word)))
-        for op in self.apb:
-            if op.write:
-                timed.append((op.cycle, 4, "W %d %03x %08x %d %d" % (op.cycle, op.addr, op.data, op.strb, op.err)))
-            else:
-                data = "x" if op.data is None else "%08x" % op.data
-                timed.append((op.cycle, 4, "RD %d %03x %s %d" % (op.cycle, op.addr, data, op.err)))
-        timed.sort(key=lambda item: (item[0], item[1]))
-        return out + [line for _, _, line in timed]
+        return ["P N_REGIONS %d" % b.n_regions, "P N_TRK %d" % b.n_trk, "P ORBIT_BX %d" % b.orbit_bx,
+                "P OUT_OFFSET %d" % b.out_offset]
 
 
 class Model:

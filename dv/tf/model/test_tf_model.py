@@ -413,6 +413,53 @@ class Timeline(unittest.TestCase):
         rises = [first for first, _, level in pin if level == 1]
         self.assertEqual(rises[0], boundary)
 
+    def test_commit_phases_to_the_cycle(self):
+        sc = scenario()
+        period = sc.build.orbit_cycles
+        boundary = sc.boundary_after(600)
+        # copy ends in the decision cycle S - 1, so it applies at S
+        at = sc.commit(boundary - 1 - m.COPY_WORDS - 1, [(m.W_SECTOR_PHI, 5)], exact=True)
+        self.assertEqual(sc.commit_plan(at), (at + 1, at + 1 + m.COPY_WORDS, boundary - 1))
+        reads = {}
+        for offset in (2, 4, 513, 515):
+            reads[offset] = sc.read(at + offset, m.REG_STATUS, exact=True)
+        crc_before = sc.read(boundary - 5, m.REG_LAST_CRC, exact=True)
+        live = sc.read(boundary - 3, m.LIVE_BASE + 4 * m.W_SECTOR_PHI, exact=True)
+        crc_after = sc.read(boundary + 3, m.REG_LAST_CRC, exact=True)
+        live_after = sc.read(boundary + 5, m.LIVE_BASE + 4 * m.W_SECTOR_PHI, exact=True)
+        # one cycle later it waits a whole orbit
+        late = sc.commit(boundary + period - m.COPY_WORDS - 1, [(m.W_SECTOR_PHI, 6)], exact=True)
+        wait = sc.read(boundary + period + 1, m.REG_STATUS, exact=True)
+        second = sc.read(boundary + 2 * period + 1, m.REG_STATUS, exact=True)
+        sc.finish()
+        model = run_model(sc)
+        self.assertEqual([good for _, good in model.decisions], [True, True])
+        self.assertEqual(model.decisions[0][0], boundary - 1)
+        self.assertEqual(model.decisions[1][0], boundary + 2 * period - 1)
+        self.assertEqual(sc.commit_plan(late)[2], boundary + 2 * period - 1)
+        phases = {offset: (op.data >> 3) & 3 for offset, op in reads.items()}
+        self.assertEqual(phases, {2: 2, 4: 2, 513: 2, 515: 0})
+        self.assertEqual(reads[515].data >> 8, 1)
+        self.assertEqual(crc_before.data, 0)
+        self.assertEqual(crc_after.data, m.words_crc(sc.shadow[:m.W_SECTOR_PHI] + [5] +
+                                                     sc.shadow[m.W_SECTOR_PHI + 1:]))
+        self.assertEqual((live.data, live_after.data), (0, 5))
+        self.assertEqual(wait.data & 0x1C, 0x1C)
+        self.assertEqual(second.data >> 8, 2)
+
+    def test_counters_keep_an_increment_at_the_clear(self):
+        sc = scenario()
+        for k in range(4):
+            for link in range(6):
+                sc.send(k, link, [], 0x30 + k)
+        header = sc.slot_start(1) + m.HEADER_CYCLE
+        before = sc.read(header, m.REG_CNT_EVENTS, exact=True)
+        sc.write(header + 66, m.REG_CTRL, 2, exact=True)
+        kept = sc.read(header + 68, m.REG_CNT_EVENTS, exact=True)
+        sc.finish()
+        run_model(sc)
+        self.assertEqual((before.data, kept.data), (1, 1))
+
     def test_clear_meets_set_and_apb_reset_aborts(self):
         sc = scenario()
         sc.write(30, m.REG_IRQ_MASK, 0x4)

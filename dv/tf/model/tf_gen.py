@@ -686,7 +686,8 @@ def commit_races(sc):
     sc.write(at + 6, m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, 200)
     sc.write(at + 10, m.REG_EXPECTED_CRC, 0)
     sc.read(at + 14, m.SHADOW_BASE + 4 * m.W_SECTOR_PHI)
-    sc.read(at + 18, m.REG_STATUS)
+    # STATUS after the slot that learns the ID, whose bit 1 is open until the next slot start
+    sc.read(sc.slot_start(2) + 4, m.REG_STATUS)
     done = sc.commit_done(at)
 
     # COMMIT in the boundary cycle and in the cycle before
@@ -758,9 +759,219 @@ def resets(sc):
     return check
 
 
+LIVE_SECTOR_PHI = m.LIVE_BASE + 4 * m.W_SECTOR_PHI
+
+
+def probe(sc, centre, registers, parity=0, reach=4, first=0):
+    """Reads every other cycle from centre - reach to centre + reach, on the cycles of one parity, taking the
+    registers in turn from registers[first]. Cycles next to another transfer are skipped."""
+    reads = []
+    for cycle in range(centre - reach, centre + reach + 1):
+        if (cycle - centre - parity) % 2 or not sc.apb_free(cycle):
+            continue
+        reads.append(sc.read(cycle, registers[(first + len(reads)) % len(registers)], exact=True))
+    return reads
+
+
+def require_all_checked(model, sc):
+    for op in sc.stim.apb:
+        if op.write or op.data is not None:
+            continue
+        require(op.addr == m.REG_STATUS and op.cycle in model.status_open,
+                "read of %03x in cycle %d is not checked" % (op.addr, op.cycle))
+
+
+def next_marker(sc, cycle):
+    """First orbit marker of the timing source at or after cycle."""
+    period = sc.build.orbit_cycles
+    return sc.stim.timing_start + -(-(cycle - sc.stim.timing_start) // period) * period
+
+
+def traffic(sc, slots, base):
+    for k in range(slots):
+        sc.send_event(k, sc.physics.event([sc.physics.track(pt_min=3.0)], noise=1), event_id(base, k))
+
+
+def commit_phases(sc):
+    """Commits whose last copy cycle is S - 2, S - 1 or S of an orbit boundary S, so they apply at S after one cycle
+    of orbit wait, at S with none, or a whole orbit later. Then commits that wait out a drain, and APB resets in the
+    last copy cycle, the first orbit wait cycle and the decision cycle. STATUS, LIVE, LAST_CRC, IRQ_STATUS and the
+    commit counters are read in the cycles around every phase change."""
+    sc.start()
+    r = sc.rng
+    sc.write(sc.slot_start(0), m.REG_IRQ_MASK, 0x3)
+    plans = []
+    now = sc.slot_start(1)
+
+    def place(copy_end, good, decision=None, aborted=False):
+        access = copy_end - m.COPY_WORDS - 1
+        words = [(m.W_SECTOR_PHI, r.randrange(1024)), (m.W_CHI2_CUT, r.randint(32, 400))]
+        at = sc.commit(access, words, good=good, exact=True)
+        plan = sc.commit_plan(at)
+        require(plan[1] == copy_end, "the copy of the COMMIT in cycle %d does not end in cycle %d" % (at, copy_end))
+        if decision is not None:
+            require(plan[2] == decision, "the COMMIT in cycle %d is not decided in cycle %d" % (at, decision))
+        if not aborted:
+            plans.append((at, good) + plan)
+        return plan
+
+    # copy ends at S - 2, S - 1 and S
+    index = 0
+    for delta in (-2, -1, 0):
+        for parity, first in ((0, 0), (1, 0), (0, 1), (1, 1)):
+            good = index % 3 != 2
+            boundary = sc.boundary_after(now + m.COPY_WORDS + 20)
+            wait = sc.build.orbit_cycles if delta == 0 else 0
+            _, copy_end, decision = place(boundary + delta, good, boundary + wait - 1)
+            counter = m.REG_CNT_APPLIED if good else m.REG_CNT_COMMITS_REJECTED
+            others = [m.REG_LAST_CRC, LIVE_SECTOR_PHI, counter, m.REG_IRQ_STATUS]
+            others = others[index % 4:] + others[:index % 4]
+            registers = [m.REG_STATUS, others[0], m.REG_STATUS, others[1], m.REG_STATUS, others[2], m.REG_STATUS,
+                         others[3]]
+            if decision - copy_end < 8:
+                probe(sc, copy_end, registers, parity, reach=6, first=first)
+            else:
+                probe(sc, copy_end, registers, parity, reach=4, first=first)
+                probe(sc, decision + 1, registers, parity, reach=4, first=first + 1)
+            now = decision + 8
+            index += 1
+
+    # drains that wait for the events of the bank the last flip left
+    for parity in (0, 1):
+        boundary = sc.boundary_after(now + m.COPY_WORDS + 20)
+        place(boundary - 1, True)
+        at = sc.commit(boundary + 14 + parity, [(m.W_SECTOR_PHI, r.randrange(1024))], exact=True)
+        drain, copy_end, decision = sc.commit_plan(at)
+        require(drain > at + 100, "the drain after the flip at %d is short" % boundary)
+        plans.append((at, True, drain, copy_end, decision))
+        probe(sc, drain, [m.REG_STATUS], parity, reach=4)
+        probe(sc, copy_end, [m.REG_STATUS, m.REG_LAST_CRC], parity, reach=3)
+        now = decision + 8
+
+    # APB resets that abort a commit at its end: last copy cycle, first orbit wait cycle, decision cycle
+    aborted = []
+    for name, delta, good in (("copy", -60, True), ("wait", -60, False), ("decision", -60, True),
+                              ("decision", -1, True)):
+        boundary = sc.boundary_after(now + m.COPY_WORDS + 80)
+        _, copy_end, decision = place(boundary + delta, good, aborted=True)
+        cycle = {"copy": copy_end, "wait": copy_end + 1, "decision": decision}[name]
+        aborted.append(decision)
+        sc.reset(cycle, 0, 1, 1)
+        probe(sc, cycle, [m.REG_LAST_CRC, m.REG_STATUS], 0, reach=4)
+        probe(sc, cycle + 5, [m.REG_STATUS, LIVE_SECTOR_PHI, m.REG_CNT_APPLIED, m.REG_CNT_COMMITS_REJECTED,
+                              m.REG_IRQ_STATUS], 1, reach=4)
+        sc.write(cycle + 12, m.REG_IRQ_MASK, 0x3)
+        now = boundary + 20
+
+    traffic(sc, sc.slot_of(now) + 2, 0xE000)
+    sc.finish()
+
+    def check(model):
+        decided = {cycle: good for cycle, good in model.decisions}
+        for at, good, drain, copy_end, decision in plans:
+            require(decided.get(decision) == good, "the COMMIT in cycle %d was not decided in cycle %d" %
+                    (at, decision))
+        waits = {decision - copy_end for _, _, _, copy_end, decision in plans}
+        require({0, 1, sc.build.orbit_cycles - 1} <= waits, "orbit waits seen: %s" % sorted(waits))
+        require(not any(decision in decided for decision in aborted), "an aborted commit was decided")
+    return check
+
+
+def register_edges(sc):
+    """Reads of STATUS, LIVE, LAST_CRC and the counters in the cycles around two locks and two learns, event
+    counter and CNT_TIMING increments, CLEAR_COUNTERS in, before and after the cycle of an increment, a flip and
+    two core resets, one of them in a commit's decision cycle."""
+    sc.start()
+    counters = [m.REG_CNT_EVENTS, m.REG_CNT_CANDIDATES, m.REG_CNT_TRACKS, m.REG_CNT_LINK_BASE, m.REG_CNT_DROPPED]
+    sc.write(10, m.REG_IRQ_MASK, 0xF, exact=True)
+    sent = [0]
+
+    def events(count, base):
+        # link 0 is silent in every third event, which counts on CNT_LINK 0
+        for k in range(sent[0], count):
+            layers = sc.physics.event([sc.physics.track(pt_min=3.0)], noise=1)
+            if k % 3 == 2:
+                layers[0] = None
+            sc.send_event(k, layers, event_id(base, k))
+        sent[0] = max(sent[0], count)
+
+    def after_lock(parity, count, base):
+        probe(sc, sc.lock, [m.REG_STATUS], parity, reach=6)
+        probe(sc, sc.slot_start(1) + m.LINK_WINDOW - 2, [m.REG_STATUS], parity, reach=2)
+        probe(sc, sc.slot_start(2), [m.REG_STATUS], parity, reach=3)
+        for k in range(count):
+            probe(sc, sc.slot_start(k) + m.HEADER_CYCLE, counters, (k + parity) % 2, reach=3, first=k)
+        events(count + 4, base)
+
+    # first lock and learn, event counters
+    probe(sc, 15, [m.REG_STATUS], 0, reach=2)
+    after_lock(1, 6, 0x1000)
+
+    # marker errors and CNT_TIMING around them
+    for k in (6, 7):
+        error = sc.slot_start(k) + 30 + k
+        sc.marker(error, 1, 0)
+        probe(sc, error, [m.REG_CNT_TIMING], k % 2, reach=3)
+
+    # CLEAR_COUNTERS in, one before and one after the cycle of an event counter increment and a marker error
+    clears = []
+    for k, offset in ((8, 0), (9, -1), (10, 1)):
+        header = sc.slot_start(k) + m.HEADER_CYCLE
+        sc.write(header + offset, m.REG_CTRL, 0x2, exact=True)
+        clears.append((sc.read(header + offset + 2, m.REG_CNT_EVENTS, exact=True), int(offset <= 0)))
+    error = sc.slot_start(11) + 40
+    sc.marker(error, 0, 1)
+    sc.write(error, m.REG_CTRL, 0x2, exact=True)
+    clears.append((sc.read(error + 2, m.REG_CNT_TIMING, exact=True), 1))
+    events(14, 0x1000)
+
+    # a flip, with CLEAR_COUNTERS in its decision cycle
+    at = sc.commit(sc.slot_start(12), [(m.W_SECTOR_PHI, 123)])
+    _, _, decision = sc.commit_plan(at)
+    probe(sc, decision - 3, [m.REG_STATUS, LIVE_SECTOR_PHI], 1, reach=1)
+    sc.write(decision, m.REG_CTRL, 0x2, exact=True)
+    probe(sc, decision + 2, [m.REG_STATUS, LIVE_SECTOR_PHI], 0, reach=0)
+    clears.append((sc.read(decision + 4, m.REG_CNT_APPLIED, exact=True), 1))
+    probe(sc, decision + 7, [LIVE_SECTOR_PHI, m.REG_STATUS], 1, reach=1)
+    events(sc.slot_of(decision) + 4, 0x1000)
+
+    # core reset with reads on even offsets, then the relock
+    start = decision + 300
+    sc.reset(start, 1, 0, 6)
+    for offset, addr in ((-2, m.REG_STATUS), (0, m.REG_LAST_CRC), (2, m.REG_STATUS), (4, m.REG_CNT_EVENTS),
+                         (6, LIVE_SECTOR_PHI), (8, m.REG_STATUS), (10, m.REG_CNT_EVENTS), (12, m.REG_LAST_CRC)):
+        sc.read(start + offset, addr, exact=True)
+    sc.relock(next_marker(sc, start + 6))
+    sent[0] = 0
+    after_lock(0, 6, 0x2000)
+
+    # a commit whose decision cycle is the first cycle of a core reset, with reads on odd offsets
+    at = sc.commit(sc.slot_start(8), [(m.W_SECTOR_PHI, 321)])
+    _, _, decision = sc.commit_plan(at)
+    events(sc.slot_of(decision) + 2, 0x2000)
+    sc.reset(decision, 1, 0, 4)
+    for offset, addr in ((-3, m.REG_LAST_CRC), (-1, m.REG_STATUS), (1, m.REG_STATUS), (3, LIVE_SECTOR_PHI),
+                         (5, m.REG_STATUS), (7, m.REG_LAST_CRC), (9, m.REG_CNT_APPLIED), (11, LIVE_SECTOR_PHI)):
+        sc.read(decision + offset, addr, exact=True)
+    sc.relock(next_marker(sc, decision + 4))
+    probe(sc, sc.lock, [m.REG_STATUS], 1, reach=4)
+    sc.finish()
+
+    def check(model):
+        for op, value in clears:
+            require(op.data == value, "read of %03x in cycle %d after CLEAR_COUNTERS gives %s, planned %d" %
+                    (op.addr, op.cycle, op.data, value))
+        require(len(model.decisions) == 1, "%d commits decided, planned 1" % len(model.decisions))
+        learned = [e for e in output(model) if e.learned]
+        require(len(learned) > 10, "the ID was learned in few events")
+        require(sum(1 for e in model.events if e.lost) > 0, "no event lost to a core reset")
+    return check
+
+
 SCENARIOS = {f.__name__: f for f in (full_occupancy, full_tracks, empty, single_tracks, pileup, dense_jets, edges,
                                      cell_three, residual_ties, cell_edge_fit, cuts_exact, link_errors, id_learning,
-                                     marker_errors, commit_bad_crc, commit_races, resets)}
+                                     marker_errors, commit_bad_crc, commit_races, resets, commit_phases,
+                                     register_edges)}
 for part in "abcdefgh":
     SCENARIOS["commits_" + part] = commits
 
@@ -783,6 +994,7 @@ def main():
     check = SCENARIOS[args.test](sc)
     model = sc.run(args.out, args.test)
     check(model)
+    require_all_checked(model, sc)
     events = output(model)
     tracks = sum(sum(e.result.counts["tracks"]) for e in events)
     print("%s: %d events, %d tracks, %d cycles" % (name, len(events), tracks, sc.stim.end + 1))

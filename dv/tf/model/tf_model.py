@@ -2,8 +2,14 @@
 
 import bisect
 import math
+import os
+import sys
 import zlib
 from collections import namedtuple
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "common"))
+
+import stimulus  # noqa: E402
 
 # Geometry and formats
 N_LAYERS = 6
@@ -91,10 +97,6 @@ IRQ_TIMING = 0x8
 # Bend model of the stimulus generator: |bend| of a 3 GeV track per layer, bend = round(r x / k_l)
 BEND_AT_3GEV = (4.0, 5.0, 6.0, 6.0, 6.0, 6.0)
 BEND_K = tuple(r / 1000.0 / 3.0 / b for r, b in zip(RADII_MM, BEND_AT_3GEV))
-
-
-class ModelAmbiguity(Exception):
-    """The stimulus asks for a result that the specification does not fix."""
 
 
 # Arithmetic
@@ -565,14 +567,7 @@ def evaluate(cfg, n_qpt, n_phi, stubs_per_layer):
 
 # Timeline
 
-# Commit window: the copy of 512 words ends between COPY_WORDS - COPY_EARLY cycles after the COMMIT access and
-# COPY_WORDS + COPY_LATE cycles after the drain, which the specification leaves to the design.
 COPY_WORDS = 512
-COPY_EARLY = 4
-COPY_LATE = 16
-
-# Reads closer than this to a change whose exact cycle the specification leaves open are not checked
-READ_MARGIN = 3
 
 
 class Build:
@@ -594,88 +589,18 @@ class Build:
         self.orbit_cycles = orbit_bx * BX_CYCLES
 
 
-class Apb:
-    """One APB transfer with its access phase in cycle. data (reads) and err are filled in by the model."""
-
-    def __init__(self, cycle, addr, write, data=None, strb=0xF):
-        self.cycle = cycle
-        self.addr = addr
-        self.write = write
-        self.data = data
-        self.strb = strb
-        self.err = None
-        self.query = None
+class Apb(stimulus.Apb):
+    """One APB transfer, given by its access cycle."""
 
 
-class Stimulus:
-    """Timeline of resets, markers, link words and APB transfers, in absolute cycles."""
+class Stimulus(stimulus.Stimulus):
+    apb_class = Apb
+    word_mask = 2**64 - 1
 
-    def __init__(self, build):
-        self.build = build
-        self.resets = []
-        self.timing_start = None
-        self.overrides = {}
-        self.words = {}
-        self.apb = []
-        self.end = None
-        self.comments = []
-
-    def reset(self, cycle, core, apb):
-        self.resets.append((cycle, int(core), int(apb)))
-
-    def timing(self, cycle):
-        self.timing_start = cycle
-
-    def marker_override(self, cycle, bx, orbit):
-        self.overrides[cycle] = (int(bx), int(orbit))
-
-    def word(self, cycle, link, eoe, word):
-        slots = self.words.setdefault(cycle, {})
-        if link in slots:
-            raise ValueError("two words on link %d in cycle %d" % (link, cycle))
-        slots[link] = (int(eoe), word & (2**64 - 1))
-
-    def write(self, cycle, addr, data, strb=0xF):
-        op = Apb(cycle, addr, True, data & 0xFFFFFFFF, strb)
-        self.apb.append(op)
-        return op
-
-    def read(self, cycle, addr):
-        op = Apb(cycle, addr, False)
-        self.apb.append(op)
-        return op
-
-    def markers(self, cycle):
-        bx = orbit = 0
-        if self.timing_start is not None and cycle >= self.timing_start:
-            offset = cycle - self.timing_start
-            bx = int(offset % BX_CYCLES == 0)
-            orbit = int(offset % self.build.orbit_cycles == 0)
-        return self.overrides.get(cycle, (bx, orbit))
-
-    def lines(self):
+    def header_lines(self):
         b = self.build
-        out = ["# " + text for text in self.comments]
-        out += ["P N_QPT %d" % b.n_qpt, "P N_PHI %d" % b.n_phi, "P N_STUBS %d" % b.n_stubs,
-                "P ORBIT_BX %d" % b.orbit_bx, "P END %d" % self.end]
-        timed = []
-        for cycle, core, apb in self.resets:
-            timed.append((cycle, 0, "R %d %d %d" % (cycle, core, apb)))
-        if self.timing_start is not None:
-            timed.append((self.timing_start, 1, "T %d" % self.timing_start))
-        for cycle, (bx, orbit) in self.overrides.items():
-            timed.append((cycle, 2, "TX %d %d %d" % (cycle, bx, orbit)))
-        for cycle, slots in self.words.items():
-            for link, (eoe, word) in sorted(slots.items()):
-                timed.append((cycle, 3, "L %d %d %d %016x" % (cycle, link, eoe, word)))
-        for op in self.apb:
-            if op.write:
-                timed.append((op.cycle, 4, "W %d %03x %08x %d %d" % (op.cycle, op.addr, op.data, op.strb, op.err)))
-            else:
-                data = "x" if op.data is None else "%08x" % op.data
-                timed.append((op.cycle, 4, "RD %d %03x %s %d" % (op.cycle, op.addr, data, op.err)))
-        timed.sort(key=lambda item: (item[0], item[1]))
-        return out + [line for _, _, line in timed]
+        return ["P N_QPT %d" % b.n_qpt, "P N_PHI %d" % b.n_phi, "P N_STUBS %d" % b.n_stubs,
+                "P ORBIT_BX %d" % b.orbit_bx]
 
 
 class Event:
@@ -734,14 +659,23 @@ class Frame:
 
 
 class Commit:
+    """A pending commit: drain up to drain_end, copy in the COPY_WORDS cycles after it, then the orbit wait."""
+
     def __init__(self, access, words, expected, drain_end):
         self.access = access
         self.words = tuple(words)
         self.crc = words_crc(words)
         self.good = self.crc == expected
-        self.lo = access + COPY_WORDS - COPY_EARLY
-        self.hi = max(access, drain_end) + COPY_WORDS + COPY_LATE
+        self.drain_end = drain_end
+        self.copy_end = drain_end + COPY_WORDS
         self.boundary = None
+
+    def phase(self, cycle):
+        if cycle <= self.drain_end:
+            return 1
+        if cycle <= self.copy_end:
+            return 2
+        return 3
 
 
 class Model:
@@ -754,16 +688,14 @@ class Model:
         self.cfg_cache = {}
         self.events = []
         self.marker_errors = []
-        self.counter_bases = []
+        self.count_from = []
         self.decisions = []
-        self.uncertain = []
+        self.status_open = set()
         self.shadow = list(self.defaults)
         self.expected_crc = 0
         self.irq_mask = None
         self.irq_status = None
         self.irq_levels = []
-        self.last_crc = 0
-        self.last_crc_known = True
         self._core_reset()
 
     # state
@@ -784,6 +716,7 @@ class Model:
         self.current = None
         self.slot_count = 0
         self.rejected_bit = 0
+        self.last_crc = 0
 
     def config(self, words):
         cfg = self.cfg_cache.get(words)
@@ -792,14 +725,10 @@ class Model:
             self.cfg_cache[words] = cfg
         return cfg
 
-    def _near_uncertain(self, cycle):
-        return any(first - READ_MARGIN <= cycle <= last + READ_MARGIN for first, last in self.uncertain)
-
     # main loop
 
     def run(self):
         stim = self.stim
-        build = self.build
         if stim.end is None:
             raise ValueError("the stimulus has no end cycle")
         resets = sorted(stim.resets)
@@ -818,11 +747,14 @@ class Model:
                 reset_index += 1
             if core is None or apb_rst is None:
                 raise ValueError("the stimulus must set both resets in cycle 0")
+
+            # STATUS bit 7 may follow rst_core directly or one cycle late, so its edges are not checked
             if core and not previous_core:
                 self.core_rises.append(cycle)
                 self._lose_in_flight(cycle)
-            if core != previous_core:
-                self.uncertain.append((cycle, cycle))
+                self.status_open.add(cycle)
+            if previous_core and not core:
+                self.status_open.add(cycle)
             previous_core = core
             self.core_level = core
             self.irq_clear = 0
@@ -838,16 +770,11 @@ class Model:
             if apb_rst:
                 self._apb_reset(cycle)
             if core:
-                if self.locked:
-                    self.uncertain.append((cycle, cycle))
                 self._core_reset()
-                self.counter_bases.append(cycle)
-                self.last_crc = 0
-                self.last_crc_known = True
+                self.count_from.append(cycle + 1)
             else:
                 self._core_cycle(cycle)
-                if self.locked and self.commit is not None and self._boundary_next(cycle):
-                    self._decide(cycle)
+                self._commit_cycle(cycle)
 
             self._irq_edge(cycle, core, apb_rst)
 
@@ -870,10 +797,11 @@ class Model:
         build = self.build
         bx_marker, orbit_marker = stim.markers(cycle)
         if not self.locked:
+            # STATUS bit 0 may read as set in the locking cycle or from the cycle after
             if orbit_marker:
                 self.locked = True
                 self.lock_cycle = cycle
-                self.uncertain.append((cycle, cycle))
+                self.status_open.add(cycle)
             return
         offset = cycle - self.lock_cycle
         phase = offset % BX_CYCLES
@@ -900,21 +828,26 @@ class Model:
         self.current = event
 
     def _boundary_next(self, cycle):
+        if not self.locked:
+            return False
         offset = cycle + 1 - self.lock_cycle
         return offset >= self.build.orbit_cycles and offset % self.build.orbit_cycles == 0
+
+    def _commit_cycle(self, cycle):
+        """End of cycle for a pending commit: LAST_CRC after the last copied word, then the decision."""
+        commit = self.commit
+        if commit is None:
+            return
+        if cycle == commit.copy_end:
+            self.last_crc = commit.crc
+        if cycle >= commit.copy_end and self._boundary_next(cycle):
+            self._decide(cycle)
 
     def _decide(self, cycle):
         """Apply or reject decision at the end of cycle, the cycle before the orbit boundary."""
         commit = self.commit
-        boundary = cycle + 1
-        if boundary <= commit.lo:
-            return
-        if boundary <= commit.hi:
-            raise ModelAmbiguity("the commit written in cycle %d may apply at the boundary of cycle %d or the next"
-                                 % (commit.access, boundary))
-        commit.boundary = boundary
+        commit.boundary = cycle + 1
         self.decisions.append((cycle, commit.good))
-        self.uncertain.append((cycle, boundary))
         inactive = 1 - self.active
         self.live[inactive] = commit.words
         if commit.good:
@@ -925,18 +858,22 @@ class Model:
         else:
             self.rejected_bit = 1
             self.irq_set |= IRQ_REJECTED
-        self.last_crc = commit.crc
-        self.last_crc_known = True
         self.commit = None
 
-    def _drain_end(self, cycle):
+    def _drain_end(self, access):
+        """First cycle after access in which no event of the inactive bank is in flight. An event counts from
+        the cycle after its slot start to its header cycle."""
         inactive = 1 - self.active
-        end = cycle
-        for event in reversed(self.events):
-            if event.header_cycle < cycle - SLOT_CYCLES * 4:
-                break
-            if event.bank == inactive and not event.lost:
-                end = max(end, event.header_cycle)
+        spans = [(event.start + 1, event.header_cycle) for event in self.events[-8:]
+                 if event.bank == inactive and not event.lost]
+        end = access + 1
+        moved = True
+        while moved:
+            moved = False
+            for first, last in spans:
+                if first <= end <= last:
+                    end = last + 1
+                    moved = True
         return end
 
     def _learn(self, event, cycle):
@@ -969,8 +906,10 @@ class Model:
                     self.relearn_run = 0
             else:
                 self.relearn_run = 0
+
+        # STATUS bit 1 is only bound to read as set once the next event takes the learned state at its slot start
         if self.learned != was_learned:
-            self.uncertain.append((cycle, cycle))
+            self.status_open.update(range(cycle, event.start + SLOT_CYCLES))
         self.prev_majority = majority
 
     # links
@@ -1091,29 +1030,7 @@ class Model:
     def _apb_reset(self, cycle):
         self.shadow = list(self.defaults)
         self.expected_crc = 0
-        if self.commit is not None:
-            commit = self.commit
-            if cycle >= commit.lo:
-                self.last_crc_known = False
-            self.uncertain.append((cycle, cycle))
-            self.commit = None
-
-    def _pending(self, cycle):
-        commit = self.commit
-        if any(abs(decided + 1 - cycle) <= READ_MARGIN for decided, _ in self.decisions[-1:]):
-            return None
-        if commit is None:
-            return False
-        if self.locked and commit.lo < cycle:
-            boundary = self._next_boundary(cycle)
-            if boundary - cycle <= READ_MARGIN:
-                return None
-        return True
-
-    def _next_boundary(self, cycle):
-        period = self.build.orbit_cycles
-        n = max(1, -(-(cycle - self.lock_cycle) // period))
-        return self.lock_cycle + n * period
+        self.commit = None
 
     def _apb(self, op, cycle, core):
         build = self.build
@@ -1133,12 +1050,11 @@ class Model:
         elif addr == REG_CTRL:
             data = 0
         elif addr == REG_STATUS:
-            op.query = ("snapshot", cycle, self._status(cycle, core))
+            op.query = ("status", cycle, self._status(cycle, core))
         elif addr == REG_EXPECTED_CRC:
             data = self.expected_crc
         elif addr == REG_LAST_CRC:
-            if self.commit is None and self.last_crc_known:
-                op.query = ("snapshot", cycle, self.last_crc)
+            data = self.last_crc
         elif addr == REG_IRQ_STATUS:
             data = self.irq_status
         elif addr == REG_IRQ_MASK:
@@ -1155,7 +1071,7 @@ class Model:
                 err, data = 1, 0
             else:
                 index = (addr - LIVE_BASE) // 4
-                op.query = ("snapshot", cycle, self.live[self.active][index] & word_mask(index))
+                data = self.live[self.active][index] & word_mask(index)
         else:
             err, data = 1, 0
         op.err = err
@@ -1172,17 +1088,15 @@ class Model:
                 if core:
                     commit_bad = True
                 else:
-                    pending = self._pending(cycle)
-                    if pending is None:
-                        raise ModelAmbiguity("COMMIT in cycle %d next to the end of a commit" % cycle)
-                    commit_bad = pending
+                    commit_bad = self.commit is not None
             if commit_bad or (clear and core):
                 return 1
             if commit:
                 self.commit = Commit(cycle, self.shadow, self.expected_crc, self._drain_end(cycle))
-                self.uncertain.append((cycle, cycle))
+
+            # an increment in the cycle of the clear is kept
             if clear:
-                self.counter_bases.append(cycle)
+                self.count_from.append(cycle)
             return 0
         if addr == REG_IRQ_STATUS:
             if op.strb & 1:
@@ -1194,10 +1108,7 @@ class Model:
             return 0
         shadow = SHADOW_BASE <= addr < SHADOW_BASE + 4 * CFG_WORDS and addr % 4 == 0
         if addr == REG_EXPECTED_CRC or shadow:
-            pending = self._pending(cycle)
-            if pending is None:
-                raise ModelAmbiguity("write in cycle %d next to the end of a commit" % cycle)
-            if pending:
+            if self.commit is not None:
                 return 1
             mask = 0
             for byte in range(4):
@@ -1213,13 +1124,10 @@ class Model:
 
     def _status(self, cycle, core):
         commit = self.commit
-        phase = 0
-        if commit is not None:
-            if not commit.hi + READ_MARGIN < cycle:
-                return None
-            phase = 3
-        return (int(self.locked) | (int(self.learned) << 1) | (int(commit is not None) << 2) | (phase << 3) |
-                (self.active << 5) | (self.rejected_bit << 6) | (int(bool(core)) << 7) | (self.epoch << 8))
+        pending = int(commit is not None)
+        phase = commit.phase(cycle) if pending else 0
+        return (int(self.locked) | (int(self.learned) << 1) | (pending << 2) | (phase << 3) | (self.active << 5) |
+                (self.rejected_bit << 6) | (int(bool(core)) << 7) | (self.epoch << 8))
 
     # results
 
@@ -1241,7 +1149,7 @@ class Model:
             if kind == "counter":
                 op.data = self._counter(value, cycle)
             else:
-                op.data = None if value is None or self._near_uncertain(cycle) else value
+                op.data = None if cycle in self.status_open else value
 
     def event_counts(self, event):
         """Counter increments of one output event, by counter name."""
@@ -1254,34 +1162,20 @@ class Model:
         return values
 
     def _counter(self, addr, cycle):
-        base_position = bisect.bisect_right(self.counter_bases, cycle) - 1
-        base = self.counter_bases[base_position] if base_position >= 0 else -1
-        if cycle - base <= READ_MARGIN:
-            return None
-
-        def near(cycles):
-            return any(abs(c - cycle) <= READ_MARGIN or abs(c - base) <= READ_MARGIN for c in cycles)
-
+        """Counter value read in cycle: the increments made from the last clear or core reset to the cycle
+        before."""
+        first = self.count_from[bisect.bisect_right(self.count_from, cycle) - 1]
         if addr == REG_CNT_TIMING:
-            inside = [c for c in self.marker_errors if base - READ_MARGIN <= c <= cycle + READ_MARGIN]
-            if near(inside):
-                return None
-            return min(len([c for c in inside if base < c < cycle]), 0xFFFFFFFF)
+            low = bisect.bisect_left(self.marker_errors, first)
+            high = bisect.bisect_left(self.marker_errors, cycle)
+            return min(high - low, 0xFFFFFFFF)
         if addr in (REG_CNT_APPLIED, REG_CNT_COMMITS_REJECTED):
             wanted = addr == REG_CNT_APPLIED
-            decisions = [c for c, good in self.decisions if good == wanted]
-            if near(decisions):
-                return None
-            return sum(1 for c in decisions if base < c < cycle)
+            return sum(1 for decided, good in self.decisions if good == wanted and first <= decided < cycle)
         key = EVENT_COUNTERS[addr]
         total = 0
         for event in self.events:
-            if event.lost:
-                continue
-            header = event.header_cycle
-            if abs(header - cycle) <= READ_MARGIN or abs(header - base) <= READ_MARGIN:
-                return None
-            if base < header < cycle:
+            if not event.lost and first <= event.header_cycle < cycle:
                 total += self.event_counts(event)[key]
         return min(total, 0xFFFFFFFF)
 

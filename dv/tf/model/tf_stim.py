@@ -23,10 +23,9 @@ NAME.exp. For example:
     model = sc.run("/work/build_M/tests", "example")
 
 Cycles are absolute. slot_start(k) is the start S of the k-th processed slot after the lock that start() sets up.
-APB transfers are kept at least two cycles apart and moved later when a cycle is taken, unless exact=True. The
-model raises ModelAmbiguity when the stimulus asks for a result the specification leaves open (a commit whose copy
-may end on either side of an orbit boundary, a shadow write next to the end of a commit); commit() chooses its
-COMMIT cycle so that the apply boundary is fixed.
+APB transfers are kept at least two cycles apart and moved later when a cycle is taken, unless exact=True.
+commit_plan() gives the drain end, the copy end and the decision cycle of a COMMIT from the commits the scenario
+has made, so a scenario can place reads and resets on any phase of a commit.
 """
 
 import math
@@ -215,12 +214,19 @@ class Scenario:
         self.lock = timing
 
     def reset(self, cycle, core, apb, length=5):
-        """A reset pulse on rst_core, rst_apb or both for length cycles from cycle."""
+        """A reset pulse on rst_core, rst_apb or both for length cycles from cycle. Either reset aborts a pending
+        commit, and a core reset also loses the events that a flip before it left in flight."""
         self.stim.reset(cycle, core, apb)
         self.stim.reset(cycle + length, 0, 0)
         self.last_activity = max(self.last_activity, cycle + length)
         if apb:
             self.apb_cycles.update(range(cycle, cycle + length))
+            self.shadow = m.default_words(self.build.n_qpt)
+        if core:
+            self.flips = [(access, boundary) for access, boundary in self.flips if access >= cycle + length]
+        elif apb:
+            self.flips = [(access, boundary) for access, boundary in self.flips
+                          if access >= cycle + length or boundary <= cycle]
 
     def timing(self, cycle):
         """Restart the timing source at cycle; later slots follow lock(cycle)."""
@@ -259,8 +265,11 @@ class Scenario:
 
     # APB
 
+    def apb_free(self, cycle):
+        return not any(c in self.apb_cycles for c in (cycle - 1, cycle, cycle + 1))
+
     def _free(self, cycle, exact):
-        while any(c in self.apb_cycles for c in (cycle - 1, cycle, cycle + 1)):
+        while not self.apb_free(cycle):
             if exact:
                 raise ValueError("APB cycle %d is taken" % cycle)
             cycle += 1
@@ -289,46 +298,40 @@ class Scenario:
         target = m.software_words(self.build.n_qpt, self.build.n_phi, **kw)
         return [(i, v) for i, v in enumerate(target) if v != self.shadow[i]]
 
-    def commit_window(self, access):
-        """Cycles between which the copy of a commit written in access ends, as the model bounds them."""
-        drain = access
-        for boundary in self.flips:
+    def commit_plan(self, access):
+        """(drain end, copy end, decision cycle) of a COMMIT accepted in access. The events of the bank that the
+        last flip left are in flight up to the header of the slot before the flip."""
+        drain = access + 1
+        for _, boundary in self.flips:
             if boundary <= access:
-                drain = max(drain, boundary - m.SLOT_CYCLES + m.HEADER_CYCLE)
-        return access + m.COPY_WORDS - m.COPY_EARLY, drain + m.COPY_WORDS + m.COPY_LATE
+                drain = max(drain, boundary - m.SLOT_CYCLES + m.HEADER_CYCLE + 1)
+        copy_end = drain + m.COPY_WORDS
+        return drain, copy_end, self.boundary_after(copy_end + 1) - 1
 
     def apply_boundary(self, access):
-        """Orbit boundary at which a commit written in access applies or is rejected, None when open."""
-        lo, hi = self.commit_window(access)
-        boundary = self.boundary_after(lo + 1)
-        return boundary if boundary > hi else None
+        """Orbit boundary at which a commit accepted in access applies or is rejected."""
+        return self.commit_plan(access)[2] + 1
 
-    def commit(self, cycle, words, good=True, settle=True):
-        """Shadow writes of (index, value) pairs, EXPECTED_CRC and COMMIT from cycle on. A bad commit gets a CRC
-        with one bit flipped. With settle, the COMMIT write is moved later until its boundary is fixed. Returns
-        the COMMIT access cycle."""
+    def commit(self, cycle, words, good=True, exact=False):
+        """Shadow writes of (index, value) pairs, EXPECTED_CRC and COMMIT from cycle on, or with exact the COMMIT
+        in cycle and the writes before it. A bad commit gets a CRC with one bit flipped. Returns the COMMIT
+        access cycle."""
+        if exact:
+            cycle -= 2 * (len(words) + 1)
         for index, value in words:
-            cycle = self.shadow_write(cycle, index, value).cycle + 2
+            cycle = self.shadow_write(cycle, index, value, exact=exact).cycle + 2
         crc = m.words_crc(self.shadow)
         if not good:
             crc ^= 1 << self.rng.randrange(32)
-        cycle = self.write(cycle, m.REG_EXPECTED_CRC, crc).cycle + 2
-        while settle:
-            cycle = self._free(cycle, False)
-            self.apb_cycles.discard(cycle)
-            if self.apply_boundary(cycle) is not None:
-                break
-            cycle += 1
-        op = self.write(cycle, m.REG_CTRL, 1)
-        boundary = self.apply_boundary(op.cycle)
-        if good and boundary is not None:
-            self.flips.append(boundary)
+        cycle = self.write(cycle, m.REG_EXPECTED_CRC, crc, exact=exact).cycle + 2
+        op = self.write(cycle, m.REG_CTRL, 1, exact=exact)
+        if good:
+            self.flips.append((op.cycle, self.apply_boundary(op.cycle)))
         return op.cycle
 
     def commit_done(self, access):
-        """First cycle after the commit written in access has surely ended, with the read margin."""
-        lo, hi = self.commit_window(access)
-        return self.boundary_after(hi + 1) + m.READ_MARGIN + 1
+        """First cycle after the commit accepted in access: the orbit boundary of its decision."""
+        return self.apply_boundary(access)
 
     def read_counters(self, cycle):
         for addr in sorted(m.EVENT_COUNTERS) + [m.REG_CNT_TIMING, m.REG_CNT_APPLIED, m.REG_CNT_COMMITS_REJECTED]:

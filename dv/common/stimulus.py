@@ -1,0 +1,94 @@
+"""Stimulus timeline and APB transfer records shared by the reference models of both blocks."""
+
+BX_CYCLES = 11
+
+
+class Apb:
+    """One APB transfer. data (reads) and err are filled in by the model when left as None."""
+
+    def __init__(self, cycle, addr, write, data=None, strb=0xF, err=None):
+        self.cycle = cycle
+        self.addr = addr
+        self.write = write
+        self.data = data
+        self.strb = strb
+        self.err = err
+        self.query = None
+
+
+class Stimulus:
+    """Timeline of resets, markers, link words and APB transfers, in absolute cycles. A block gives its
+    parameter lines in header_lines() and its transfer record in apb_class."""
+
+    apb_class = Apb
+    word_mask = None
+
+    def __init__(self, build):
+        self.build = build
+        self.resets = []
+        self.timing_start = None
+        self.overrides = {}
+        self.words = {}
+        self.apb = []
+        self.end = None
+        self.comments = []
+
+    def header_lines(self):
+        raise NotImplementedError
+
+    def reset(self, cycle, core, apb):
+        self.resets.append((cycle, int(core), int(apb)))
+
+    def timing(self, cycle):
+        self.timing_start = cycle
+
+    def marker_override(self, cycle, bx, orbit):
+        self.overrides[cycle] = (int(bx), int(orbit))
+
+    def word(self, cycle, link, eoe, word):
+        slots = self.words.setdefault(cycle, {})
+        if link in slots:
+            raise ValueError("two words on link %d in cycle %d" % (link, cycle))
+        if self.word_mask is not None:
+            word &= self.word_mask
+        slots[link] = (int(eoe), word)
+
+    def write(self, cycle, addr, data, strb=0xF):
+        op = self.apb_class(cycle, addr, True, data & 0xFFFFFFFF, strb)
+        self.apb.append(op)
+        return op
+
+    def read(self, cycle, addr):
+        op = self.apb_class(cycle, addr, False)
+        self.apb.append(op)
+        return op
+
+    def markers(self, cycle):
+        bx = orbit = 0
+        if self.timing_start is not None and cycle >= self.timing_start:
+            offset = cycle - self.timing_start
+            bx = int(offset % BX_CYCLES == 0)
+            orbit = int(offset % self.build.orbit_cycles == 0)
+        return self.overrides.get(cycle, (bx, orbit))
+
+    def lines(self):
+        out = ["# " + text for text in self.comments]
+        out += self.header_lines() + ["P END %d" % self.end]
+        timed = []
+        for cycle, core, apb in self.resets:
+            timed.append((cycle, 0, "R %d %d %d" % (cycle, core, apb)))
+        if self.timing_start is not None:
+            timed.append((self.timing_start, 1, "T %d" % self.timing_start))
+        for cycle, (bx, orbit) in self.overrides.items():
+            timed.append((cycle, 2, "TX %d %d %d" % (cycle, bx, orbit)))
+        for cycle, slots in self.words.items():
+            for link, (eoe, word) in sorted(slots.items()):
+                timed.append((cycle, 3, "L %d %d %d %016x" % (cycle, link, eoe, word)))
+        for op in self.apb:
+            if op.write:
+                timed.append((op.cycle, 4, "W %d %03x %08x %d %d" % (op.cycle, op.addr, op.data, op.strb, op.err)))
+            else:
+                data = "x" if op.data is None else "%08x" % op.data
+                timed.append((op.cycle, 4, "RD %d %03x %s %d" % (op.cycle, op.addr, data, op.err)))
+        timed.sort(key=lambda item: (item[0], item[1]))
+        return out + [line for _, _, line in timed]
