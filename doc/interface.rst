@@ -763,6 +763,11 @@ Counters are 32 bits, saturate, and count when an event's last output word leave
 commit counters count commits). CLEAR_COUNTERS clears them all and leaves IRQ_STATUS alone. An increment in the same
 cycle as CLEAR_COUNTERS is kept, so the counter restarts from that increment.
 
+A read returns the register as it stands in its access phase, so a register that changes at the end of a cycle reads
+its new value from the next cycle. STATUS bit 0 reads 1 from the cycle after the locking cycle, and bit 1 from cycle
+S + 19 of the slot in which the event ID is learned. Bit 7 reads 1 in exactly the cycles in which ``rst_core`` is
+high, and bits 0 and 1 read 0 from the second cycle of a core reset.
+
 These accesses complete with ``pslverr`` high and change nothing:
 
 * a write to a read-only register or to the live window;

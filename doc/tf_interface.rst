@@ -532,7 +532,8 @@ cycle. The drain ends in the first cycle c >= t + 1 in which the count of the in
 copied in cycles c + 1 to c + 512. The decision falls in the first cycle at or after c + 512 that is the cycle before
 the slot start of an orbit boundary (S - 1), and STATUS shows the orbit wait from the cycle after the copy to that
 cycle. LAST_CRC takes the CRC of the copy in the cycle after its last word, so a commit aborted in its orbit wait
-leaves LAST_CRC changed, and one aborted in the drain or the copy does not.
+leaves LAST_CRC changed, and one aborted in the drain or the copy does not. A core reset clears LAST_CRC and STATUS
+bit 6, and an APB reset leaves both alone.
 
 Registers
 ---------
