@@ -99,6 +99,12 @@ quietly without covering its case.
    * - ``commit_races``
      - COMMIT and shadow writes while pending, COMMIT in the orbit boundary cycle and the one before, W1C in the
        cycle that sets the bit, byte strobes on IRQ_MASK
+   * - ``commit_phases``
+     - copies ending at S - 2, S - 1 and S of an orbit boundary, drains after a flip, APB resets at the end of a copy,
+       in the orbit wait and in the decision cycle, with reads around every phase change
+   * - ``register_edges``
+     - reads of STATUS, LIVE, LAST_CRC and the counters around locks, learns, counter increments, CLEAR_COUNTERS, a
+       flip and core resets
    * - ``resets``
      - each reset alone and both together in traffic, an APB access and a link word in the first cycle after each,
        and a commit aborted by each reset
