@@ -276,7 +276,9 @@ module dpf_tf_front
   end
 
   // Hough columns
-  logic read_buffer_q;
+  // Each column has its own copy of the read buffer select, so one flop never drives the cell multiplexers of
+  // the whole array.
+  logic [N_QPT-1:0] read_buffer_q;
   logic [N_QPT-1:0] column_select;
   logic [N_PHI-1:0] column_rows[N_QPT];
   logic [N_QPT-1:0] column_nonempty;
@@ -308,7 +310,7 @@ module dpf_tf_front
         .min_layers(min_layers_q),
         .overflow_low(column_overflow[c][N_LAYERS-1:0]),
         .overflow_high(column_overflow[c][2*N_LAYERS-1:N_LAYERS]),
-        .read_buffer(read_buffer_q),
+        .read_buffer(read_buffer_q[c]),
         .read_select(column_select[c]),
         .read_rows(column_rows[c]),
         .read_nonempty(column_nonempty[c]),
@@ -349,12 +351,19 @@ module dpf_tf_front
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      read_buffer_q <= '0;
+    end else if (|at_read_setup) begin
+      read_buffer_q <= {N_QPT{|(at_read_setup & slot_parity_q)}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
       read_init_q <= 1'b0;
     end else begin
       read_init_q <= |at_read_setup;
     end
     if (|at_read_setup) begin
-      read_buffer_q <= |(at_read_setup & slot_parity_q);
       read_store_buffer_q <= slot_index(at_read_setup);
       read_bank_q <= |(at_read_setup & slot_bank_q);
     end

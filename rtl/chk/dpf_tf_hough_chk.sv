@@ -20,7 +20,7 @@ module dpf_tf_hough_chk
     input logic [N_LAYERS-1:0][N_QPT-1:0] stub_high,
     input logic fill_clear,
     input logic fill_buffer,
-    input logic read_buffer,
+    input logic [N_QPT-1:0] read_buffers,
     input logic [N_LANES-1:0] cand_valid
 );
 
@@ -38,7 +38,10 @@ module dpf_tf_hough_chk
   logic [1:0] fresh_q;
   logic read_buffer_q;
   logic read_written_q;
+  logic read_buffer;
   logic too_close;
+
+  assign read_buffer = read_buffers[0];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -90,6 +93,9 @@ module dpf_tf_hough_chk
   a_fill_after_clear :
   assert property (@(posedge clk) disable iff (rst) write_q |-> fresh_q[buffer_q]);
 
+  a_read_copies :
+  assert property (@(posedge clk) disable iff (rst) read_buffers == '0 || read_buffers == '1);
+
   // A candidate on cand was read from the read buffer in the cycle before
   a_read_write :
   assert property (@(posedge clk) disable iff (rst) |cand_valid |-> !read_written_q && read_buffer_q == read_buffer);
@@ -112,6 +118,6 @@ bind dpf_tf_front dpf_tf_hough_chk #(
     .stub_high(stub_high),
     .fill_clear(fill_clear_q),
     .fill_buffer(fill_buffer_q),
-    .read_buffer(read_buffer_q),
+    .read_buffers(read_buffer_q),
     .cand_valid({cand1.valid, cand0.valid})
 );
