@@ -773,12 +773,9 @@ def probe(sc, centre, registers, parity=0, reach=4, first=0):
     return reads
 
 
-def require_all_checked(model, sc):
-    for op in sc.stim.apb:
-        if op.write or op.data is not None:
-            continue
-        require(op.addr == m.REG_STATUS and op.cycle in model.status_open,
-                "read of %03x in cycle %d is not checked" % (op.addr, op.cycle))
+def require_all_checked(sc):
+    unchecked = ["%03x in cycle %d" % (op.addr, op.cycle) for op in sc.stim.apb if not op.write and op.data is None]
+    require(not unchecked, "reads left unchecked: " + ", ".join(unchecked[:8]))
 
 
 def next_marker(sc, cycle):
@@ -885,6 +882,7 @@ def register_edges(sc):
     counters = [m.REG_CNT_EVENTS, m.REG_CNT_CANDIDATES, m.REG_CNT_TRACKS, m.REG_CNT_LINK_BASE, m.REG_CNT_DROPPED]
     sc.write(10, m.REG_IRQ_MASK, 0xF, exact=True)
     sent = [0]
+    learns = []
 
     def events(count, base):
         # link 0 is silent in every third event, which counts on CNT_LINK 0
@@ -897,7 +895,8 @@ def register_edges(sc):
 
     def after_lock(parity, count, base):
         probe(sc, sc.lock, [m.REG_STATUS], parity, reach=6)
-        probe(sc, sc.slot_start(1) + m.LINK_WINDOW - 2, [m.REG_STATUS], parity, reach=2)
+        learns.append(sc.slot_start(1) + m.LEARN_SHOWN)
+        probe(sc, learns[-1], [m.REG_STATUS], parity, reach=4)
         probe(sc, sc.slot_start(2), [m.REG_STATUS], parity, reach=3)
         for k in range(count):
             probe(sc, sc.slot_start(k) + m.HEADER_CYCLE, counters, (k + parity) % 2, reach=3, first=k)
@@ -938,8 +937,8 @@ def register_edges(sc):
     # core reset with reads on even offsets, then the relock
     start = decision + 300
     sc.reset(start, 1, 0, 6)
-    for offset, addr in ((-2, m.REG_STATUS), (0, m.REG_LAST_CRC), (2, m.REG_STATUS), (4, m.REG_CNT_EVENTS),
-                         (6, LIVE_SECTOR_PHI), (8, m.REG_STATUS), (10, m.REG_CNT_EVENTS), (12, m.REG_LAST_CRC)):
+    for offset, addr in ((-2, m.REG_STATUS), (0, m.REG_STATUS), (2, m.REG_LAST_CRC), (4, m.REG_CNT_EVENTS),
+                         (6, m.REG_STATUS), (8, LIVE_SECTOR_PHI), (10, m.REG_CNT_EVENTS), (12, m.REG_LAST_CRC)):
         sc.read(start + offset, addr, exact=True)
     sc.relock(next_marker(sc, start + 6))
     sent[0] = 0
@@ -950,7 +949,7 @@ def register_edges(sc):
     _, _, decision = sc.commit_plan(at)
     events(sc.slot_of(decision) + 2, 0x2000)
     sc.reset(decision, 1, 0, 4)
-    for offset, addr in ((-3, m.REG_LAST_CRC), (-1, m.REG_STATUS), (1, m.REG_STATUS), (3, LIVE_SECTOR_PHI),
+    for offset, addr in ((-3, m.REG_LAST_CRC), (-1, m.REG_STATUS), (1, m.REG_STATUS), (3, m.REG_STATUS),
                          (5, m.REG_STATUS), (7, m.REG_LAST_CRC), (9, m.REG_CNT_APPLIED), (11, LIVE_SECTOR_PHI)):
         sc.read(decision + offset, addr, exact=True)
     sc.relock(next_marker(sc, decision + 4))
@@ -962,6 +961,7 @@ def register_edges(sc):
             require(op.data == value, "read of %03x in cycle %d after CLEAR_COUNTERS gives %s, planned %d" %
                     (op.addr, op.cycle, op.data, value))
         require(len(model.decisions) == 1, "%d commits decided, planned 1" % len(model.decisions))
+        require(model.learns == learns, "STATUS shows the ID learned from %s, planned %s" % (model.learns, learns))
         learned = [e for e in output(model) if e.learned]
         require(len(learned) > 10, "the ID was learned in few events")
         require(sum(1 for e in model.events if e.lost) > 0, "no event lost to a core reset")
@@ -994,7 +994,7 @@ def main():
     check = SCENARIOS[args.test](sc)
     model = sc.run(args.out, args.test)
     check(model)
-    require_all_checked(model, sc)
+    require_all_checked(sc)
     events = output(model)
     tracks = sum(sum(e.result.counts["tracks"]) for e in events)
     print("%s: %d events, %d tracks, %d cycles" % (name, len(events), tracks, sc.stim.end + 1))

@@ -9,6 +9,7 @@ from collections import namedtuple
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "common"))
 
+import regfile_model as regs  # noqa: E402
 import stimulus  # noqa: E402
 
 # Geometry and formats
@@ -28,6 +29,7 @@ BX_CYCLES = 11
 SLOT_BX = 6
 SLOT_CYCLES = 66
 LINK_WINDOW = 16
+LEARN_SHOWN = regs.LEARN_SHOWN
 DEADLINE = 79
 HEADER_CYCLE = 199
 MAX_LINK_OBJ = 64
@@ -658,26 +660,6 @@ class Frame:
         self.deadline = event.start + DEADLINE
 
 
-class Commit:
-    """A pending commit: drain up to drain_end, copy in the COPY_WORDS cycles after it, then the orbit wait."""
-
-    def __init__(self, access, words, expected, drain_end):
-        self.access = access
-        self.words = tuple(words)
-        self.crc = words_crc(words)
-        self.good = self.crc == expected
-        self.drain_end = drain_end
-        self.copy_end = drain_end + COPY_WORDS
-        self.boundary = None
-
-    def phase(self, cycle):
-        if cycle <= self.drain_end:
-            return 1
-        if cycle <= self.copy_end:
-            return 2
-        return 3
-
-
 class Model:
     """Replays a stimulus cycle by cycle and gives the expected lines and APB results."""
 
@@ -690,7 +672,7 @@ class Model:
         self.marker_errors = []
         self.count_from = []
         self.decisions = []
-        self.status_open = set()
+        self.learns = []
         self.shadow = list(self.defaults)
         self.expected_crc = 0
         self.irq_mask = None
@@ -705,6 +687,7 @@ class Model:
         self.lock_cycle = None
         self.links = [None] * N_LAYERS
         self.learned = False
+        self.learned_shown = None
         self.expected_next = 0
         self.prev_majority = None
         self.relearn_run = 0
@@ -748,13 +731,9 @@ class Model:
             if core is None or apb_rst is None:
                 raise ValueError("the stimulus must set both resets in cycle 0")
 
-            # STATUS bit 7 may follow rst_core directly or one cycle late, so its edges are not checked
             if core and not previous_core:
                 self.core_rises.append(cycle)
                 self._lose_in_flight(cycle)
-                self.status_open.add(cycle)
-            if previous_core and not core:
-                self.status_open.add(cycle)
             previous_core = core
             self.core_level = core
             self.irq_clear = 0
@@ -797,11 +776,9 @@ class Model:
         build = self.build
         bx_marker, orbit_marker = stim.markers(cycle)
         if not self.locked:
-            # STATUS bit 0 may read as set in the locking cycle or from the cycle after
             if orbit_marker:
                 self.locked = True
                 self.lock_cycle = cycle
-                self.status_open.add(cycle)
             return
         offset = cycle - self.lock_cycle
         phase = offset % BX_CYCLES
@@ -827,12 +804,6 @@ class Model:
         self.events.append(event)
         self.current = event
 
-    def _boundary_next(self, cycle):
-        if not self.locked:
-            return False
-        offset = cycle + 1 - self.lock_cycle
-        return offset >= self.build.orbit_cycles and offset % self.build.orbit_cycles == 0
-
     def _commit_cycle(self, cycle):
         """End of cycle for a pending commit: LAST_CRC after the last copied word, then the decision."""
         commit = self.commit
@@ -840,7 +811,7 @@ class Model:
             return
         if cycle == commit.copy_end:
             self.last_crc = commit.crc
-        if cycle >= commit.copy_end and self._boundary_next(cycle):
+        if cycle >= commit.copy_end and regs.boundary_next(cycle, self.lock_cycle, self.build.orbit_cycles):
             self._decide(cycle)
 
     def _decide(self, cycle):
@@ -866,15 +837,7 @@ class Model:
         inactive = 1 - self.active
         spans = [(event.start + 1, event.header_cycle) for event in self.events[-8:]
                  if event.bank == inactive and not event.lost]
-        end = access + 1
-        moved = True
-        while moved:
-            moved = False
-            for first, last in spans:
-                if first <= end <= last:
-                    end = last + 1
-                    moved = True
-        return end
+        return regs.drain_end(access, spans)
 
     def _learn(self, event, cycle):
         counts = {}
@@ -907,9 +870,10 @@ class Model:
             else:
                 self.relearn_run = 0
 
-        # STATUS bit 1 is only bound to read as set once the next event takes the learned state at its slot start
-        if self.learned != was_learned:
-            self.status_open.update(range(cycle, event.start + SLOT_CYCLES))
+        # STATUS bit 1 lags the learned state by three cycles
+        if self.learned and not was_learned:
+            self.learned_shown = event.start + LEARN_SHOWN
+            self.learns.append(self.learned_shown)
         self.prev_majority = majority
 
     # links
@@ -1050,7 +1014,7 @@ class Model:
         elif addr == REG_CTRL:
             data = 0
         elif addr == REG_STATUS:
-            op.query = ("status", cycle, self._status(cycle, core))
+            data = self._status(cycle, core)
         elif addr == REG_EXPECTED_CRC:
             data = self.expected_crc
         elif addr == REG_LAST_CRC:
@@ -1092,7 +1056,8 @@ class Model:
             if commit_bad or (clear and core):
                 return 1
             if commit:
-                self.commit = Commit(cycle, self.shadow, self.expected_crc, self._drain_end(cycle))
+                self.commit = regs.Commit(cycle, self.shadow, words_crc(self.shadow), self.expected_crc,
+                                          self._drain_end(cycle), COPY_WORDS)
 
             # an increment in the cycle of the clear is kept
             if clear:
@@ -1123,11 +1088,8 @@ class Model:
         return 1
 
     def _status(self, cycle, core):
-        commit = self.commit
-        pending = int(commit is not None)
-        phase = commit.phase(cycle) if pending else 0
-        return (int(self.locked) | (int(self.learned) << 1) | (pending << 2) | (phase << 3) | (self.active << 5) |
-                (self.rejected_bit << 6) | (int(bool(core)) << 7) | (self.epoch << 8))
+        return regs.status_word(cycle, core, self.locked, self.learned_shown, self.commit, self.active,
+                                self.rejected_bit, self.epoch)
 
     # results
 
@@ -1145,11 +1107,8 @@ class Model:
         for op in self.stim.apb:
             if op.query is None:
                 continue
-            kind, cycle, value = op.query
-            if kind == "counter":
-                op.data = self._counter(value, cycle)
-            else:
-                op.data = None if cycle in self.status_open else value
+            _, cycle, addr = op.query
+            op.data = self._counter(addr, cycle)
 
     def event_counts(self, event):
         """Counter increments of one output event, by counter name."""
@@ -1164,11 +1123,9 @@ class Model:
     def _counter(self, addr, cycle):
         """Counter value read in cycle: the increments made from the last clear or core reset to the cycle
         before."""
-        first = self.count_from[bisect.bisect_right(self.count_from, cycle) - 1]
+        first = regs.count_first(self.count_from, cycle)
         if addr == REG_CNT_TIMING:
-            low = bisect.bisect_left(self.marker_errors, first)
-            high = bisect.bisect_left(self.marker_errors, cycle)
-            return min(high - low, 0xFFFFFFFF)
+            return regs.count_sorted(self.marker_errors, first, cycle)
         if addr in (REG_CNT_APPLIED, REG_CNT_COMMITS_REJECTED):
             wanted = addr == REG_CNT_APPLIED
             return sum(1 for decided, good in self.decisions if good == wanted and first <= decided < cycle)

@@ -1,0 +1,65 @@
+"""Commit engine and register timing shared by the reference models of both blocks."""
+
+import bisect
+
+# STATUS bit 1 reads as set from this cycle of the slot that learns the event ID
+LEARN_SHOWN = 19
+
+
+class Commit:
+    """A pending commit: drain up to drain_end, copy in the copy_words cycles after it, then the orbit wait."""
+
+    def __init__(self, access, words, crc, expected, drain_end, copy_words):
+        self.access = access
+        self.words = tuple(words)
+        self.crc = crc
+        self.good = crc == expected
+        self.drain_end = drain_end
+        self.copy_end = drain_end + copy_words
+        self.boundary = None
+
+    def phase(self, cycle):
+        if cycle <= self.drain_end:
+            return 1
+        if cycle <= self.copy_end:
+            return 2
+        return 3
+
+
+def drain_end(access, spans):
+    """First cycle after access in which none of the (first, last) in-flight spans of the inactive bank holds."""
+    end = access + 1
+    moved = True
+    while moved:
+        moved = False
+        for first, last in spans:
+            if first <= end <= last:
+                end = last + 1
+                moved = True
+    return end
+
+
+def boundary_next(cycle, lock_cycle, orbit_cycles):
+    """True when cycle is the cycle before the slot start of an orbit boundary."""
+    if lock_cycle is None:
+        return False
+    offset = cycle + 1 - lock_cycle
+    return offset >= orbit_cycles and offset % orbit_cycles == 0
+
+
+def status_word(cycle, core, locked, learned_shown, commit, active, rejected, epoch):
+    pending = int(commit is not None)
+    phase = commit.phase(cycle) if pending else 0
+    learned = int(learned_shown is not None and cycle >= learned_shown)
+    return (int(locked) | (learned << 1) | (pending << 2) | (phase << 3) | (active << 5) | (rejected << 6) |
+            (int(bool(core)) << 7) | (epoch << 8))
+
+
+def count_first(count_from, cycle):
+    """First cycle whose increments a counter read in cycle still holds, from the clears and core reset cycles."""
+    return count_from[bisect.bisect_right(count_from, cycle) - 1]
+
+
+def count_sorted(cycles, first, cycle):
+    """Increments made at the end of the sorted cycles from first to the cycle before cycle."""
+    return min(bisect.bisect_left(cycles, cycle) - bisect.bisect_left(cycles, first), 0xFFFFFFFF)
