@@ -1,5 +1,6 @@
-// APB4 master playing W and RD lines
+// APB4 master playing W and RD lines, access phase in the entry's cycle
 module dpf_apb_bfm #(
+    parameter int ADDR_W = 12,
     parameter int READY_LIMIT = 1000
 ) (
     input logic clk,
@@ -8,7 +9,7 @@ module dpf_apb_bfm #(
     output logic psel,
     output logic penable,
     output logic pwrite,
-    output logic [11:0] paddr,
+    output logic [ADDR_W-1:0] paddr,
     output logic [31:0] pwdata,
     output logic [3:0] pstrb,
     output logic [2:0] pprot,
@@ -21,7 +22,7 @@ module dpf_apb_bfm #(
     int cycle;
     int line;
     bit write;
-    logic [11:0] addr;
+    logic [ADDR_W-1:0] addr;
     logic [31:0] data;
     logic [3:0] strb;
     bit check_data;
@@ -31,6 +32,7 @@ module dpf_apb_bfm #(
   access_t accesses[$];
   int errors = 0;
   int checks = 0;
+  int passed = 0;
   bit done = 1'b0;
   int now = 0;
 
@@ -45,14 +47,15 @@ module dpf_apb_bfm #(
     rdata_seen <= prdata;
   end
 
-  function automatic string add(input int due_cycle, input int line, input bit write, input logic [11:0] addr,
-                                input logic [31:0] data, input logic [3:0] strb, input bit check_data,
-                                input bit err);
+  function automatic string add(input int access_cycle, input int line, input bit write,
+                                input logic [ADDR_W-1:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                                input bit check_data, input bit err);
     access_t entry;
-    if (accesses.size() > 0 && due_cycle < accesses[$].cycle + 2)
-      return $sformatf("APB line in cycle %0d is less than 2 cycles after the one in cycle %0d", due_cycle,
+    if (access_cycle < 1) return "an APB access phase needs a setup cycle before it";
+    if (accesses.size() > 0 && access_cycle < accesses[$].cycle + 2)
+      return $sformatf("APB access in cycle %0d is less than 2 cycles after the one in cycle %0d", access_cycle,
                        accesses[$].cycle);
-    entry.cycle = due_cycle;
+    entry.cycle = access_cycle;
     entry.line = line;
     entry.write = write;
     entry.addr = addr;
@@ -66,7 +69,7 @@ module dpf_apb_bfm #(
 
   function automatic void report(input string text);
     errors++;
-    $display("ERROR cycle %0d: apb: %s", now, text);
+    if (errors <= 50) $display("ERROR cycle %0d: apb: %s", now, text);
   endfunction
 
   function automatic void idle();
@@ -85,9 +88,19 @@ module dpf_apb_bfm #(
     now = cycle;
   endtask
 
-  // Access phase until pready, returns 0 when the wait ran out
-  task automatic access_phase(output bit ready);
+  // Setup in this cycle, access from the next one until pready
+  task automatic transfer(input access_t entry);
     int waited;
+    bit ready;
+    bit good;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = entry.write;
+    paddr = entry.addr;
+    pwdata = entry.write ? entry.data : 32'd0;
+    pstrb = entry.write ? entry.strb : 4'd0;
+    pprot = '0;
+    next_cycle();
     penable = 1'b1;
     waited = 0;
     do begin
@@ -96,62 +109,44 @@ module dpf_apb_bfm #(
     end while (ready_seen !== 1'b1 && waited < READY_LIMIT);
     ready = ready_seen === 1'b1;
     idle();
-  endtask
 
-  task automatic write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb, input bit err,
-                       input int line);
-    bit ready;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = addr;
-    pwdata = data;
-    pstrb = strb;
-    pprot = '0;
-    next_cycle();
-    access_phase(ready);
     checks++;
-    if (!ready) report($sformatf("stim line %0d: write %03h got no pready in %0d cycles", line, addr, READY_LIMIT));
-    else if (error_seen !== err)
-      report($sformatf("stim line %0d: write %03h data %08h strb %h: pslverr %b, expected %0d", line, addr, data, strb,
-                       error_seen, err));
-  endtask
-
-  task automatic read(input logic [11:0] addr, input logic [31:0] data, input bit check_data, input bit err,
-                      input int line);
-    bit ready;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = addr;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
-    next_cycle();
-    access_phase(ready);
-    checks++;
+    good = 1'b1;
     if (!ready) begin
-      report($sformatf("stim line %0d: read %03h got no pready in %0d cycles", line, addr, READY_LIMIT));
+      report($sformatf("stim line %0d: %s %03h got no pready in %0d cycles", entry.line,
+                       entry.write ? "write" : "read", entry.addr, READY_LIMIT));
+      good = 1'b0;
+    end else if (entry.write) begin
+      if (error_seen !== entry.err) begin
+        report($sformatf("stim line %0d: write %03h data %08h strb %h in cycle %0d: pslverr %b, expected %0d",
+                         entry.line, entry.addr, entry.data, entry.strb, entry.cycle, error_seen, entry.err));
+        good = 1'b0;
+      end
     end else begin
-      if (error_seen !== err)
-        report($sformatf("stim line %0d: read %03h: pslverr %b, expected %0d", line, addr, error_seen, err));
-      if (check_data && rdata_seen !== data)
-        report($sformatf("stim line %0d: read %03h: prdata %08h, expected %08h", line, addr, rdata_seen, data));
+      if (error_seen !== entry.err) begin
+        report($sformatf("stim line %0d: read %03h in cycle %0d: pslverr %b, expected %0d", entry.line, entry.addr,
+                         entry.cycle, error_seen, entry.err));
+        good = 1'b0;
+      end
+      if (entry.check_data && rdata_seen !== entry.data) begin
+        report($sformatf("stim line %0d: read %03h in cycle %0d: prdata %08h, expected %08h", entry.line,
+                         entry.addr, entry.cycle, rdata_seen, entry.data));
+        good = 1'b0;
+      end
     end
+    if (good) passed++;
   endtask
 
-  // Started at the cycle 0 drive point, so now tracks the player's cycle
+  // Started at the cycle 0 drive point, so now follows the player's cycle
   task automatic run();
     idle();
     now = 0;
     foreach (accesses[i]) begin
-      if (accesses[i].cycle < now)
-        report($sformatf("stim line %0d: transfer due in cycle %0d starts late, the previous one is still waiting",
+      if (accesses[i].cycle - 1 < now)
+        report($sformatf("stim line %0d: access due in cycle %0d starts late, the one before is still waiting",
                          accesses[i].line, accesses[i].cycle));
-      while (now < accesses[i].cycle) next_cycle();
-      if (accesses[i].write)
-        write(accesses[i].addr, accesses[i].data, accesses[i].strb, accesses[i].err, accesses[i].line);
-      else read(accesses[i].addr, accesses[i].data, accesses[i].check_data, accesses[i].err, accesses[i].line);
+      while (now < accesses[i].cycle - 1) next_cycle();
+      transfer(accesses[i]);
     end
     done = 1'b1;
   endtask

@@ -1,8 +1,10 @@
 // Link word player
-module dpf_link_bfm (
-    output logic [4:0] link_valid,
-    output logic [4:0] link_eoe,
-    output logic [4:0][63:0] link_data
+module dpf_link_bfm #(
+    parameter int N_LINKS = 5
+) (
+    output logic [N_LINKS-1:0] link_valid,
+    output logic [N_LINKS-1:0] link_eoe,
+    output logic [N_LINKS-1:0][63:0] link_data
 );
 
   typedef struct {
@@ -15,12 +17,12 @@ module dpf_link_bfm (
   link_word_t words[$];
   int next_word = 0;
   int last_cycle = -1;
-  logic [4:0] cycle_links;
+  logic [N_LINKS-1:0] cycle_links;
 
   // Load one L line, returns an error text or ""
   function automatic string add(input int cycle, input int link, input bit eoe, input logic [63:0] word);
     link_word_t entry;
-    if (link < 0 || link > 4) return $sformatf("link %0d does not exist", link);
+    if (link < 0 || link >= N_LINKS) return $sformatf("link %0d does not exist", link);
     if (cycle != last_cycle) cycle_links = '0;
     if (cycle_links[link]) return $sformatf("link %0d named twice in cycle %0d", link, cycle);
     cycle_links[link] = 1'b1;

@@ -42,24 +42,12 @@ module dpf_scoreboard
   int spacing_max = -1;
   int handled;
 
-  // Expected irq levels, back to back from cycle 1 to END
-  typedef struct {
-    int first;
-    int last;
-    logic level;
-  } irq_range_t;
-
-  irq_range_t irq_ranges[$];
-  int irq_index = 0;
-  int irq_checked = 0;
-  int irq_wrong = 0;
-  int irq_end = -1;
-  bit irq_failing = 1'b0;
-
   bit have_previous = 1'b0;
   int previous_epoch;
   int previous_last_cycle;
   int last_reset_cycle;
+
+  dpf_irq_expect u_irq ();
 
   function automatic void report(input string text);
     errors++;
@@ -122,21 +110,7 @@ module dpf_scoreboard
       return "";
     end
 
-    if (tokens[0] == "I") begin
-      irq_range_t span;
-      if (tokens.size() != 4) return "I line needs first cycle, last cycle and level";
-      for (int i = 0; i < 3; i++) if (!parse_dec(tokens[i+1], number[i])) return $sformatf("bad number '%s'", tokens[i+1]);
-      if (number[0] < 0 || number[1] < number[0] || !(number[2] inside {0, 1})) return "I line out of range";
-      if (irq_ranges.size() == 0 && number[0] != 1) return "the first I line must start in cycle 1";
-      if (irq_ranges.size() > 0 && number[0] != longint'(irq_ranges[$].last) + 1)
-        return $sformatf("I line starts in cycle %0d, the one before ends in cycle %0d", number[0],
-                         irq_ranges[$].last);
-      span.first = int'(number[0]);
-      span.last = int'(number[1]);
-      span.level = number[2] == 1;
-      irq_ranges.push_back(span);
-      return "";
-    end
+    if (tokens[0] == "I") return u_irq.add(tokens);
 
     if (tokens[0] == "E") begin
       if (tokens.size() != 2 || !parse_dec(tokens[1], number[0]) || number[0] < 0) return "E line needs one count";
@@ -169,9 +143,8 @@ module dpf_scoreboard
     end
     $fclose(fd);
     if (expected_events < 0) file_fatal(path, line, "no E line");
-    if (irq_ranges.size() == 0 || irq_ranges[$].last != end_cycle)
-      file_fatal(path, line, $sformatf("I lines must cover every cycle from 1 to END (%0d)", end_cycle));
-    irq_end = end_cycle;
+    error_text = u_irq.close(end_cycle);
+    if (error_text != "") file_fatal(path, line, error_text);
 
     foreach (lines_of_slot[slot_start]) begin
       if (!optional_slot.exists(slot_start) && slot_start + DEADLINE + offset > end_cycle)
@@ -292,6 +265,7 @@ module dpf_scoreboard
   // Every required event arrived
   function automatic void final_check();
     int missing = 0;
+    string text;
     foreach (lines_of_slot[slot_start]) begin
       if (!optional_slot.exists(slot_start) && !received.exists(slot_start)) begin
         missing++;
@@ -303,24 +277,14 @@ module dpf_scoreboard
     $display("scoreboard: latency from deadline %0d to %0d cycles, from last input word at most %0d cycles",
              deadline_latency_min, deadline_latency_max, input_latency_max);
     $display("scoreboard: frame spacing %0d to %0d cycles", spacing_min, spacing_max);
-    $display("scoreboard: irq checked in %0d cycles, wrong in %0d", irq_checked, irq_wrong);
-    if (irq_checked != irq_end) report($sformatf("irq checked in %0d cycles of %0d", irq_checked, irq_end));
+    text = u_irq.final_check();
+    if (text != "") report(text);
   endfunction
 
-  // Every cycle from 1 to END, one report per run of wrong cycles
   function automatic void check_irq();
-    if (cycle < 1 || cycle > irq_end) return;
-    while (irq_ranges[irq_index].last < cycle) irq_index++;
-    irq_checked++;
-    if (irq === irq_ranges[irq_index].level) begin
-      irq_failing = 1'b0;
-      return;
-    end
-    irq_wrong++;
-    if (!irq_failing)
-      report($sformatf("irq %b, expected %b in cycles %0d to %0d", irq, irq_ranges[irq_index].level,
-                       irq_ranges[irq_index].first, irq_ranges[irq_index].last));
-    irq_failing = 1'b1;
+    string text;
+    text = u_irq.check(cycle, irq);
+    if (text != "") report(text);
   endfunction
 
   // Frames arrive one edge after the monitor completes them

@@ -1,8 +1,11 @@
 dv/tb/dpf_tb_pkg.sv
+dv/tb/dpf_tb_clock.sv
 dv/tb/dpf_reset_ctl.sv
 dv/tb/dpf_timing_bfm.sv
 dv/tb/dpf_link_bfm.sv
 dv/tb/dpf_apb_bfm.sv
+dv/tb/dpf_player.sv
+dv/tb/dpf_irq_expect.sv
 dv/tb/dpf_out_monitor.sv
 dv/tb/dpf_scoreboard.sv
 dv/tb/dpf_tb_top.sv

@@ -89,4 +89,19 @@ package dpf_tb_pkg;
     $fatal(1, "unusable test file");
   endfunction
 
+  // Result line, any error fails the run
+  function automatic void finish_run(input int passed, input int failed);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "test failed");
+    $finish;
+  endfunction
+
+  // Ends a run that outlives END by WATCHDOG_CYCLES
+  function automatic void watchdog(input int cycle, input int end_cycle, input int passed, input int failed);
+    if (end_cycle < 0 || cycle < end_cycle + WATCHDOG_CYCLES) return;
+    $display("ERROR cycle %0d: watchdog, END (%0d) passed by %0d cycles", cycle, end_cycle, WATCHDOG_CYCLES);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  endfunction
+
 endpackage

@@ -1,6 +1,8 @@
 // Chain testbench: track finder output links into Dahlia-PF's track links
 module chain_tb_top
   import dpf_tb_pkg::file_fatal;
+  import dpf_tb_pkg::finish_run;
+  import dpf_tb_pkg::watchdog;
   import dpf_tb_pkg::out_offset;
   import tf_tb_pkg::*;
 #(
@@ -76,20 +78,17 @@ module chain_tb_top
   int frame_last_cycle;
 
   string path[4];
-  int end_cycle;
+  int end_cycle = -1;
   int errors = 0;
   int chain_frames = 0;
   int chain_tracks = 0;
   int tracks_of_slot[int];
   int handled = 0;
 
-  initial begin
-    cycle = 0;
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
+  dpf_tb_clock u_clock (
+      .clk(clk),
+      .cycle(cycle)
+  );
 
   // Designs, the track links straight from the track finder
   dpf_tf_top #(
@@ -159,10 +158,11 @@ module chain_tb_top
   );
 
   // Stimulus
-  tf_player #(
+  dpf_player #(
       .N_LINKS(N_LINKS),
       .ADDR_W(ADDR_W),
-      .ORBIT_BX(ORBIT_BX)
+      .ORBIT_BX(ORBIT_BX),
+      .APB_LINE_OFFSET(0)
   ) u_tf_player (
       .clk(clk),
       .cycle(cycle),
@@ -185,7 +185,7 @@ module chain_tb_top
       .pslverr(tf_pslverr)
   );
 
-  tf_player #(
+  dpf_player #(
       .N_LINKS(DPF_LINKS),
       .ADDR_W(DPF_ADDR_W),
       .ORBIT_BX(ORBIT_BX),
@@ -317,6 +317,10 @@ module chain_tb_top
         u_tf_scoreboard.errors + u_dpf_monitor.errors + u_dpf_scoreboard.errors;
   endfunction
 
+  function automatic int total_passed();
+    return u_tf_scoreboard.passed + u_dpf_scoreboard.passed + u_tf_player.u_apb.passed + u_dpf_player.u_apb.passed;
+  endfunction
+
   initial begin
     if (!$value$plusargs("tf_stim=%s", path[0])) file_fatal("+tf_stim", 0, "plusarg missing");
     if (!$value$plusargs("tf_exp=%s", path[1])) file_fatal("+tf_exp", 0, "plusarg missing");
@@ -350,18 +354,9 @@ module chain_tb_top
       errors++;
       $display("ERROR: chain checked %0d frames and %0d tracks", chain_frames, chain_tracks);
     end
-    $display("%0d passed, %0d failed", u_tf_scoreboard.passed + u_dpf_scoreboard.passed + u_tf_player.u_apb.passed +
-             u_dpf_player.u_apb.passed, total_errors());
-    if (total_errors() != 0) $fatal(1, "test failed");
-    $finish;
+    finish_run(total_passed(), total_errors());
   end
 
-  always @(posedge clk) begin
-    if (end_cycle > 0 && cycle >= end_cycle + WATCHDOG_CYCLES) begin
-      $display("ERROR cycle %0d: watchdog", cycle);
-      $display("0 passed, %0d failed", total_errors() + 1);
-      $fatal(1, "watchdog");
-    end
-  end
+  always @(posedge clk) watchdog(cycle, end_cycle, total_passed(), total_errors());
 
 endmodule

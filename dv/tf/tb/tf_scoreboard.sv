@@ -32,12 +32,6 @@ module tf_scoreboard
     int line;
   } status_expect_t;
 
-  typedef struct {
-    int first;
-    int last;
-    logic level;
-  } irq_range_t;
-
   word_expect_t words[N_OUT][int];
   status_expect_t statuses[int];
   int last_input[int];
@@ -45,12 +39,6 @@ module tf_scoreboard
   int end_cycle = -1;
   int expected_events = -1;
   bit loaded = 1'b0;
-
-  irq_range_t irq_ranges[$];
-  int irq_index = 0;
-  int irq_checked = 0;
-  int irq_wrong = 0;
-  bit irq_failing = 1'b0;
 
   // Per event, keyed by header cycle: expected lines, lines matched, eoe words still due
   int event_lines[int];
@@ -64,6 +52,8 @@ module tf_scoreboard
   int latency_max = -1;
   int latency_events = 0;
   bit core_was_reset = 1'b0;
+
+  dpf_irq_expect u_irq ();
 
   function automatic void report(input string text);
     errors++;
@@ -140,8 +130,7 @@ module tf_scoreboard
   endfunction
 
   function automatic string parse_line(input string tokens[$], input int line);
-    longint number[3];
-    irq_range_t span;
+    longint number[2];
 
     if (expected_events >= 0) return "line after the E line";
     case (tokens[0])
@@ -155,20 +144,7 @@ module tf_scoreboard
         last_input[int'(number[0])] = int'(number[1]);
         return "";
       end
-      "I": begin
-        if (tokens.size() != 4) return "I needs first cycle, last cycle and level";
-        for (int i = 0; i < 3; i++) if (!parse_dec(tokens[i+1], number[i])) return "bad number in I line";
-        if (number[0] < 1 || number[1] < number[0] || !(number[2] inside {0, 1})) return "I line out of range";
-        if (irq_ranges.size() == 0 && number[0] != 1) return "the first I line must start in cycle 1";
-        if (irq_ranges.size() > 0 && number[0] != longint'(irq_ranges[$].last) + 1)
-          return $sformatf("I line starts in cycle %0d, the one before ends in cycle %0d", number[0],
-                           irq_ranges[$].last);
-        span.first = int'(number[0]);
-        span.last = int'(number[1]);
-        span.level = number[2] == 1;
-        irq_ranges.push_back(span);
-        return "";
-      end
+      "I": return u_irq.add(tokens);
       "E": begin
         if (tokens.size() != 2 || !parse_dec(tokens[1], number[0]) || number[0] < 0) return "E needs one count";
         expected_events = int'(number[0]);
@@ -241,8 +217,8 @@ module tf_scoreboard
     end
     $fclose(fd);
     if (expected_events < 0) file_fatal(path, line, "no E line");
-    if (irq_ranges.size() == 0 || irq_ranges[$].last != end_cycle)
-      file_fatal(path, line, $sformatf("I lines must cover every cycle from 1 to END (%0d)", end_cycle));
+    error_text = u_irq.close(end_cycle);
+    if (error_text != "") file_fatal(path, line, error_text);
     cross_check(path);
     foreach (statuses[at]) begin
       event_matched[at] = 0;
@@ -337,20 +313,10 @@ module tf_scoreboard
     end
   endfunction
 
-  // Every cycle from 1 to END, one report per run of wrong cycles
   function automatic void check_irq();
-    if (cycle < 1 || cycle > end_cycle) return;
-    while (irq_ranges[irq_index].last < cycle) irq_index++;
-    irq_checked++;
-    if (irq === irq_ranges[irq_index].level) begin
-      irq_failing = 1'b0;
-      return;
-    end
-    irq_wrong++;
-    if (!irq_failing)
-      report($sformatf("irq %b, expected %b in cycles %0d to %0d", irq, irq_ranges[irq_index].level,
-                       irq_ranges[irq_index].first, irq_ranges[irq_index].last));
-    irq_failing = 1'b1;
+    string text;
+    text = u_irq.check(cycle, irq);
+    if (text != "") report(text);
   endfunction
 
   always @(posedge clk) begin
@@ -363,14 +329,15 @@ module tf_scoreboard
   end
 
   function automatic void final_check();
+    string text;
     foreach (statuses[at]) if (event_matched[at] == event_lines[at]) passed++;
     $display("scoreboard: %0d of %0d events matched, %0d output words checked", passed, statuses.num(),
              words_checked);
     if (latency_events > 0)
       $display("scoreboard: latency from last input word to last output word, min %0d max %0d cycles (%0d events)",
                latency_min, latency_max, latency_events);
-    $display("scoreboard: irq checked in %0d cycles, wrong in %0d", irq_checked, irq_wrong);
-    if (irq_checked != end_cycle) report($sformatf("irq checked in %0d cycles of %0d", irq_checked, end_cycle));
+    text = u_irq.final_check();
+    if (text != "") report(text);
   endfunction
 
 endmodule

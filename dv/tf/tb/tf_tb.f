@@ -1,10 +1,12 @@
 dv/tb/dpf_tb_pkg.sv
+dv/tb/dpf_tb_clock.sv
 dv/tb/dpf_reset_ctl.sv
 dv/tb/dpf_timing_bfm.sv
+dv/tb/dpf_link_bfm.sv
+dv/tb/dpf_apb_bfm.sv
+dv/tb/dpf_player.sv
+dv/tb/dpf_irq_expect.sv
 dv/tf/tb/tf_tb_pkg.sv
-dv/tf/tb/tf_link_bfm.sv
-dv/tf/tb/tf_apb_bfm.sv
-dv/tf/tb/tf_player.sv
 dv/tf/tb/tf_monitor.sv
 dv/tf/tb/tf_scoreboard.sv
 dv/tf/tb/tf_tb_top.sv

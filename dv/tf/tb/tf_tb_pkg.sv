@@ -6,9 +6,7 @@ package tf_tb_pkg;
   localparam int HEADER_CYCLE = 199;
   localparam int MAX_TRACKS = 64;
   localparam int MAX_LATENCY = 263;
-  localparam int WATCHDOG_CYCLES = 2000;
   localparam int ADDR_W = 13;
-  localparam logic [ADDR_W-1:0] REG_IRQ_STATUS = 13'h020;
 
   // Status port, event_id in the most significant bits, lane 1 above lane 0
   typedef struct packed {

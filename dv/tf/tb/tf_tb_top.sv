@@ -1,6 +1,8 @@
 // Track finder top-level testbench
 module tf_tb_top
   import dpf_tb_pkg::file_fatal;
+  import dpf_tb_pkg::finish_run;
+  import dpf_tb_pkg::watchdog;
   import tf_tb_pkg::*;
 #(
     parameter int unsigned N_QPT = 16,
@@ -41,14 +43,10 @@ module tf_tb_top
   int end_cycle = -1;
   int errors = 0;
 
-  // Clock and cycle count
-  initial begin
-    cycle = 0;
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
+  dpf_tb_clock u_clock (
+      .clk(clk),
+      .cycle(cycle)
+  );
 
   // Design
   dpf_tf_top #(
@@ -84,10 +82,11 @@ module tf_tb_top
   );
 
   // Stimulus
-  tf_player #(
+  dpf_player #(
       .N_LINKS(N_LINKS),
       .ADDR_W(ADDR_W),
-      .ORBIT_BX(ORBIT_BX)
+      .ORBIT_BX(ORBIT_BX),
+      .APB_LINE_OFFSET(0)
   ) u_player (
       .clk(clk),
       .cycle(cycle),
@@ -165,18 +164,9 @@ module tf_tb_top
       errors++;
       $display("ERROR: the test checked no event and no APB access");
     end
-    $display("%0d passed, %0d failed", total_passed(), total_errors());
-    if (total_errors() != 0) $fatal(1, "test failed");
-    $finish;
+    finish_run(total_passed(), total_errors());
   end
 
-  // Watchdog
-  always @(posedge clk) begin
-    if (end_cycle >= 0 && cycle >= end_cycle + WATCHDOG_CYCLES) begin
-      $display("ERROR cycle %0d: watchdog, END (%0d) passed by %0d cycles", cycle, end_cycle, WATCHDOG_CYCLES);
-      $display("%0d passed, %0d failed", total_passed(), total_errors() + 1);
-      $fatal(1, "watchdog");
-    end
-  end
+  always @(posedge clk) watchdog(cycle, end_cycle, total_passed(), total_errors());
 
 endmodule

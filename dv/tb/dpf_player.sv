@@ -1,13 +1,14 @@
 // Stimulus file player: resets, markers, input links and APB master
-module tf_player
+module dpf_player
   import dpf_tb_pkg::parse_dec;
   import dpf_tb_pkg::parse_hex;
   import dpf_tb_pkg::split;
   import dpf_tb_pkg::is_content;
   import dpf_tb_pkg::file_fatal;
+  import dpf_tb_pkg::REG_IRQ_STATUS;
 #(
-    parameter int N_LINKS = 6,
-    parameter int ADDR_W = 13,
+    parameter int N_LINKS = 5,
+    parameter int ADDR_W = 12,
     parameter int unsigned ORBIT_BX = 72,
     // Dahlia-PF's files give the setup cycle of an APB transfer, the track finder's the access cycle
     parameter int APB_LINE_OFFSET = 0
@@ -51,7 +52,7 @@ module tf_player
       .orbit_marker(orbit_marker)
   );
 
-  tf_link_bfm #(
+  dpf_link_bfm #(
       .N_LINKS(N_LINKS)
   ) u_link (
       .link_valid(link_valid),
@@ -59,7 +60,7 @@ module tf_player
       .link_data(link_data)
   );
 
-  tf_apb_bfm #(
+  dpf_apb_bfm #(
       .ADDR_W(ADDR_W)
   ) u_apb (
       .clk(clk),
@@ -142,14 +143,14 @@ module tf_player
         check_data = !(tokens[3] inside {"x", "X"});
         hex[1] = '0;
         if (check_data && !parse_hex(tokens[3], 32, hex[1])) return "RD data must be 32-bit hex or x";
-        if (!check_data && hex[0] == 64'h020) return "an IRQ_STATUS read needs its expected data";
+        if (!check_data && hex[0] == 64'(REG_IRQ_STATUS)) return "an IRQ_STATUS read needs its expected data";
         return u_apb.add(last_cycle + APB_LINE_OFFSET, line, 1'b0, hex[0][ADDR_W-1:0], hex[1][31:0], 4'h0,
                          check_data, number[1] == 1);
       end
     endcase
   endfunction
 
-  // Whole file, fatal on any bad line; the caller checks the build parameters
+  // Whole file, fatal on any bad line
   function automatic void load(input string file_path);
     int fd;
     int line;
@@ -179,7 +180,7 @@ module tf_player
     u_timing.set_end(end_cycle);
   endfunction
 
-  // Build parameter that the file must give with this value
+  // P line that the file must give, with the build's value
   function automatic void require(input string name, input longint value);
     if (!parameters.exists(name)) file_fatal(path, 0, $sformatf("no P line for %s", name));
     if (parameters[name] != value)
