@@ -14,6 +14,7 @@ from collections import namedtuple
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
 
+import regfile_model as regs  # noqa: E402
 import stimulus  # noqa: E402
 
 # Schedule
@@ -84,13 +85,8 @@ EVENT_COUNTERS = {
 for _link in range(N_LINKS):
     EVENT_COUNTERS[REG_CNT_LINK_BASE + 4 * _link] = "link%d" % _link
 
-# Earliest apply and latest apply of a commit, counted from its write cycle
-COMMIT_MIN_CYCLES = 258
-COMMIT_COPY_CYCLES = 258
-COMMIT_MARGIN = 2
-
-# Read margin around any event that changes a register, in cycles
-READ_MARGIN = 3
+COPY_WORDS = 256
+LEARN_SHOWN = regs.LEARN_SHOWN
 
 # IRQ_STATUS bits
 IRQ_APPLIED = 0x1
@@ -788,6 +784,8 @@ class Event:
         self.window_used = [False] * N_LINKS
         self.last_input = -1
         self.fate = "F"
+        self.cut = False
+        self.bank = 0
         self.timing_err = False
         self.results = {}
 
@@ -812,18 +810,6 @@ class Frame:
         self.n = min(count, MAX_LINK_OBJ)
         self.taken = 0
         self.deadline = event.start + DEADLINE
-
-
-class Commit:
-    def __init__(self, write_cycle, words, crc, expected, build):
-        self.write_cycle = write_cycle
-        self.words = list(words)
-        self.crc = crc
-        self.good = crc == expected
-        self.earliest = write_cycle + COMMIT_MIN_CYCLES
-        self.certain_after = write_cycle + DEADLINE + build.out_offset + SLOT_CYCLES + COMMIT_COPY_CYCLES + \
-            COMMIT_MARGIN
-        self.maybe_since = None
 
 
 class Apb(stimulus.Apb):
@@ -853,23 +839,17 @@ class Model:
         self.cfg_cache = {}
         self.events = []
         self.marker_errors = []
-        self.counter_bases = []
-        self.commit_ends = []
-        self.flip_cycles = []
-        self.learn_changes = []
-        self.lock_changes = []
-        self.reset_edges = []
+        self.count_from = []
+        self.decisions = []
+        self.learns = []
         self.shadow = default_words(self.build.n_regions)
         self.expected_crc = 0
         self.irq_mask = 0
         self.mask_changes = []
         self.irq_clears = {}
-        self.irq_open = []
         self.core_cycles = []
         self.irq_starts = []
         self.irq_states = []
-        self.rejected_bit = 0
-        self.last_crc = None
         self._core_reset()
 
     # state
@@ -879,14 +859,20 @@ class Model:
         self.lock_cycle = None
         self.links = [None] * N_LINKS
         self.learned = False
+        self.learned_shown = None
         self.expected_next = 0
         self.prev_majority = None
         self.relearn_run = 0
         self.relearn_last = None
-        self.options = [(0, tuple(default_words(self.build.n_regions)))]
+        defaults = tuple(default_words(self.build.n_regions))
+        self.live = [defaults, defaults]
+        self.active = 0
+        self.epoch = 0
         self.commit = None
         self.current = None
         self.slot_count = 0
+        self.rejected_bit = 0
+        self.last_crc = 0
 
     def _config(self, words):
         cfg = self.cfg_cache.get(words)
@@ -894,29 +880,6 @@ class Model:
             cfg = Config(words)
             self.cfg_cache[words] = cfg
         return cfg
-
-    def _boundaries_after(self, cycle):
-        """First orbit-boundary slot start at or after cycle, None when unlocked."""
-        if not self.locked:
-            return None
-        period = self.build.orbit_cycles
-        n = max(1, -(-(cycle - self.lock_cycle) // period))
-        return self.lock_cycle + n * period
-
-    def _pending(self, cycle):
-        """True, False, or None when the model cannot tell."""
-        # the shadow unlocks at the boundary itself, so only the cycle after it is left open
-        for end, certain_end, _ in self.commit_ends:
-            if end - READ_MARGIN <= cycle <= certain_end + 1:
-                return None
-        if self.commit is None:
-            return False
-        if self.commit.maybe_since is not None:
-            return None
-        boundary = self._boundaries_after(self.commit.earliest)
-        if boundary is not None and cycle >= boundary - READ_MARGIN:
-            return None
-        return True
 
     # main loop
 
@@ -941,8 +904,6 @@ class Model:
             while reset_index < len(resets) and resets[reset_index][0] <= cycle:
                 _, core, apb_rst = resets[reset_index]
                 reset_index += 1
-            if core != previous_core:
-                self.reset_edges.append(cycle)
             if core and not previous_core:
                 self._lose_in_flight(cycle)
             previous_core = core
@@ -957,89 +918,99 @@ class Model:
             if apb_rst:
                 self._apb_reset(cycle)
             if core:
-                if self.locked:
-                    self.lock_changes.append(cycle)
-                self._open_commit_end(cycle)
                 self.core_cycles.append(cycle)
                 self._core_reset()
-                self.counter_bases.append(cycle)
-                self.rejected_bit = 0
-                self.last_crc = None
+                self.count_from.append(cycle + 1)
                 continue
-
-            bx_marker, orbit_marker = stim.markers(cycle)
-            if not self.locked:
-                if orbit_marker:
-                    self.locked = True
-                    self.lock_cycle = cycle
-                    self.lock_changes.append(cycle)
-                continue
-            offset = cycle - self.lock_cycle
-            if offset > 0:
-                phase = offset % BX_CYCLES
-                bx = (offset // BX_CYCLES) % build.orbit_bx
-                if bx_marker != int(phase == 0) or orbit_marker != int(phase == 0 and bx == 0):
-                    self.marker_errors.append(cycle)
-            if offset % SLOT_CYCLES == 0 and offset >= SLOT_CYCLES:
-                self._slot_start(cycle)
-            if self.current is not None and cycle == self.current.start + LINK_WINDOW:
-                self._learn(self.current, cycle)
-            if self.current is not None:
-                words = stim.words.get(cycle, {})
-                for link in range(N_LINKS):
-                    if link in words or self.links[link] is not None:
-                        self._link_cycle(link, cycle, words.get(link))
+            self._core_cycle(cycle)
+            self._commit_cycle(cycle)
 
         for event in self.events:
             if event.fate == "F" and build.last_cycle(event.start) > end - 2:
                 event.fate = "O" if build.last_cycle(event.start) <= end else "lost"
-        self._open_commit_end(end)
         self._finish_events()
         self._irq_timeline()
         self._finish_reads()
 
     def _lose_in_flight(self, cycle):
         for event in self.events:
+            last = self.build.last_cycle(event.start)
+            if event.start < cycle <= last:
+                event.cut = True
             if event.fate != "F":
                 continue
-            last = self.build.last_cycle(event.start)
             if last >= cycle - 2:
                 event.fate = "O" if last <= cycle + 2 else "lost"
 
     # timing and slots
 
-    def _slot_start(self, cycle):
+    def _core_cycle(self, cycle):
+        stim = self.stim
         build = self.build
+        bx_marker, orbit_marker = stim.markers(cycle)
+        if not self.locked:
+            if orbit_marker:
+                self.locked = True
+                self.lock_cycle = cycle
+            return
+        offset = cycle - self.lock_cycle
+        if offset > 0:
+            phase = offset % BX_CYCLES
+            bx = (offset // BX_CYCLES) % build.orbit_bx
+            if bx_marker != int(phase == 0) or orbit_marker != int(phase == 0 and bx == 0):
+                self.marker_errors.append(cycle)
+        if offset % SLOT_CYCLES == 0 and offset >= SLOT_CYCLES:
+            self._slot_start(cycle)
+        if self.current is not None and cycle == self.current.start + LINK_WINDOW:
+            self._learn(self.current, cycle)
+        if self.current is not None:
+            words = stim.words.get(cycle, {})
+            for link in range(N_LINKS):
+                if link in words or self.links[link] is not None:
+                    self._link_cycle(link, cycle, words.get(link))
+
+    def _slot_start(self, cycle):
         slot = self.slot_count
         self.slot_count += 1
-        bx = ((slot + 1) * SLOT_BX) % build.orbit_bx
-        if bx == 0:
-            self._orbit_boundary(cycle)
+        bx = ((slot + 1) * SLOT_BX) % self.build.orbit_bx
         event = Event(slot, cycle, bx, self.learned, self.expected_next if self.learned else None,
-                      self.options)
+                      [(self.epoch, self.live[self.active])])
+        event.bank = self.active
         self.events.append(event)
         self.current = event
 
-    def _orbit_boundary(self, cycle):
+    # commits
+
+    def _commit_cycle(self, cycle):
         commit = self.commit
-        if commit is None or cycle < commit.earliest:
+        if commit is None:
             return
-        new_state = ((self.options[0][0] + 1) & 0xFF, tuple(commit.words))
-        if cycle > commit.certain_after:
-            if commit.good:
-                self.options = [new_state]
-            first = commit.maybe_since if commit.maybe_since is not None else cycle
-            self.commit_ends.append((first, cycle, commit))
-            if commit.good:
-                self.flip_cycles.append((first, cycle))
-            self.rejected_bit = 0 if commit.good else 1
+        if cycle == commit.copy_end:
             self.last_crc = commit.crc
-            self.commit = None
+        if cycle >= commit.copy_end and regs.boundary_next(cycle, self.lock_cycle, self.build.orbit_cycles):
+            self._decide(cycle)
+
+    def _decide(self, cycle):
+        """Apply or reject at the end of cycle, the cycle before the orbit boundary."""
+        commit = self.commit
+        commit.boundary = cycle + 1
+        self.decisions.append((cycle, commit.good))
+        inactive = 1 - self.active
+        self.live[inactive] = commit.words
+        if commit.good:
+            self.active = inactive
+            self.epoch = (self.epoch + 1) & 0xFF
+            self.rejected_bit = 0
         else:
-            if commit.maybe_since is None:
-                commit.maybe_since = cycle
-                if commit.good:
-                    self.options = self.options + [new_state]
+            self.rejected_bit = 1
+        self.commit = None
+
+    def _drain_end(self, access):
+        """An event of the inactive bank is in flight from the cycle after its slot start to its last word."""
+        inactive = 1 - self.active
+        spans = [(event.start + 1, self.build.last_cycle(event.start)) for event in self.events[-12:]
+                 if event.bank == inactive and not event.cut]
+        return regs.drain_end(access, spans)
 
     def _learn(self, event, cycle):
         counts = {}
@@ -1070,8 +1041,11 @@ class Model:
                     self.relearn_run = 0
             else:
                 self.relearn_run = 0
-        if self.learned != was_learned:
-            self.learn_changes.append(cycle)
+
+        # STATUS bit 1 lags the learned state by three cycles
+        if self.learned and not was_learned:
+            self.learned_shown = event.start + LEARN_SHOWN
+            self.learns.append(self.learned_shown)
         self.prev_majority = majority
 
     # links
@@ -1147,11 +1121,7 @@ class Model:
         self.irq_mask = 0
         if not self.mask_changes or self.mask_changes[-1][1] != 0:
             self.mask_changes.append((cycle + 1, 0))
-        if self.commit is not None:
-            if self._pending(cycle) is None:
-                raise ModelAmbiguity("rst_apb in cycle %d may or may not meet a pending commit" % cycle)
-            self.last_crc = None
-            self.commit = None
+        self.commit = None
 
     def _apb(self, op, cycle, core):
         addr = op.addr
@@ -1178,24 +1148,24 @@ class Model:
         elif addr == REG_EXPECTED_CRC:
             data = self.expected_crc
         elif addr == REG_LAST_CRC:
-            if not any(c - READ_MARGIN <= cycle <= e + READ_MARGIN for c, e, _ in self.commit_ends):
-                data = self.last_crc if self.commit is None else None
+            data = self.last_crc
         elif addr == REG_IRQ_STATUS:
             op.query = (addr, cycle)
         elif addr == REG_IRQ_MASK:
             data = self.irq_mask
         elif addr in EVENT_COUNTERS or addr in (REG_CNT_TIMING, REG_CNT_APPLIED, REG_CNT_REJECTED):
             if core:
-                err = 1
+                err, data = 1, 0
             else:
                 op.query = (addr, cycle)
         elif SHADOW_BASE <= addr < SHADOW_BASE + 4 * CFG_WORDS and addr % 4 == 0:
             data = self.shadow[(addr - SHADOW_BASE) // 4]
         elif LIVE_BASE <= addr < LIVE_BASE + 4 * CFG_WORDS and addr % 4 == 0:
             if core:
-                err = 1
+                err, data = 1, 0
             else:
-                data = self._live(cycle, (addr - LIVE_BASE) // 4)
+                index = (addr - LIVE_BASE) // 4
+                data = self.live[self.active][index] & word_mask(index)
         else:
             err = 1
             data = 0
@@ -1212,18 +1182,17 @@ class Model:
                 if core:
                     commit_bad = True
                 else:
-                    pending = self._pending(cycle)
-                    if pending is None:
-                        raise ModelAmbiguity("COMMIT in cycle %d while the commit state is open" % op.cycle)
-                    commit_bad = pending
+                    commit_bad = self.commit is not None
             clear_bad = clear and bool(core)
             if commit_bad or clear_bad:
                 return 1
             if commit:
-                crc = words_crc(self.shadow)
-                self.commit = Commit(op.cycle, self.shadow, crc, self.expected_crc, self.build)
+                self.commit = regs.Commit(cycle, self.shadow, words_crc(self.shadow), self.expected_crc,
+                                          self._drain_end(cycle), COPY_WORDS)
+
+            # an increment in the cycle of the clear is kept
             if clear:
-                self.counter_bases.append(cycle)
+                self.count_from.append(cycle)
             return 0
         if addr in (REG_EXPECTED_CRC, REG_IRQ_MASK, REG_IRQ_STATUS) or \
                 (SHADOW_BASE <= addr < SHADOW_BASE + 4 * CFG_WORDS and addr % 4 == 0):
@@ -1231,12 +1200,8 @@ class Model:
                 if op.strb & 1 and op.data & 0xF:
                     self.irq_clears[cycle + 1] = op.data & 0xF
                 return 0
-            if addr != REG_IRQ_MASK:
-                pending = self._pending(cycle)
-                if pending is None:
-                    raise ModelAmbiguity("write in cycle %d while the commit state is open" % op.cycle)
-                if pending:
-                    return 1
+            if addr != REG_IRQ_MASK and self.commit is not None:
+                return 1
             mask = 0
             for byte in range(4):
                 if op.strb >> byte & 1:
@@ -1253,33 +1218,9 @@ class Model:
             return 0
         return 1
 
-    def _near(self, cycles, cycle):
-        position = bisect.bisect_left(cycles, cycle - READ_MARGIN)
-        return position < len(cycles) and cycles[position] <= cycle + READ_MARGIN
-
     def _status(self, cycle, core):
-        if self._near(self.reset_edges, cycle) or self._near(self.lock_changes, cycle) or \
-                self._near(self.learn_changes, cycle):
-            return None
-        for first, last in self.flip_cycles:
-            if first - READ_MARGIN <= cycle <= last + READ_MARGIN:
-                return None
-        if self.commit is not None and self.commit.maybe_since is not None:
-            return None
-        if self._pending(cycle) is not False or len(self.options) != 1 or self.rejected_bit is None:
-            return None
-        # the learned bit is decided at S + 16; a read close after that decision is left open above
-        epoch = self.options[0][0]
-        return (int(self.locked) | (int(self.learned) << 1) | ((epoch & 1) << 5) | (self.rejected_bit << 6) |
-                (int(bool(core)) << 7) | (epoch << 8))
-
-    def _live(self, cycle, index):
-        for first, last in self.flip_cycles:
-            if first - READ_MARGIN <= cycle <= last + READ_MARGIN:
-                return None
-        if len(self.options) != 1:
-            return None
-        return self.options[0][1][index] & word_mask(index)
+        return regs.status_word(cycle, core, self.locked, self.learned_shown, self.commit, self.active,
+                                self.rejected_bit, self.epoch)
 
     # results
 
@@ -1306,13 +1247,6 @@ class Model:
                     counts["link%d" % link] = int(any(tag["flags"][link]))
                 event.results[epoch] = (words_out, counts)
 
-    def _open_commit_end(self, cycle):
-        # a commit that may have ended before a core reset or the end of the run
-        commit = self.commit
-        if commit is not None and commit.maybe_since is not None:
-            bit = IRQ_APPLIED if commit.good else IRQ_REJECTED
-            self.irq_open.append((commit.maybe_since, bit))
-
     def _irq_timeline(self):
         """IRQ_STATUS as (value, unknown bits) from each cycle in irq_starts on."""
         end = self.stim.end
@@ -1335,27 +1269,16 @@ class Model:
                 continue
             sets[last + 1] = sets.get(last + 1, 0) | bits
 
-        # A commit that can take either of two boundaries leaves its bit open from the first and sets it at the
-        # second, unless a clear came between them.
-        opens = {}
-        for first, last, commit in self.commit_ends:
-            bit = IRQ_APPLIED if commit.good else IRQ_REJECTED
-            if first == last:
-                sets[last] = sets.get(last, 0) | bit
-            else:
-                opens.setdefault(first, []).append([first, last, bit, 0])
-        for first, bit in self.irq_open:
-            opens.setdefault(first, []).append([first, None, bit, 0])
-        settles = set(w[1] for group in opens.values() for w in group if w[1] is not None)
+        for decided, good in self.decisions:
+            sets[decided + 1] = sets.get(decided + 1, 0) | (IRQ_APPLIED if good else IRQ_REJECTED)
 
-        points = resets | set(sets) | set(opens) | settles | set(self.irq_clears)
+        points = resets | set(sets) | set(self.irq_clears)
         value, unknown = 0, 0xF
-        waiting = []
         self.irq_starts = [0]
         self.irq_states = [(value, unknown)]
         for cycle in sorted(c for c in points if 0 < c <= end):
             if cycle in resets:
-                value, unknown, waiting = 0, 0, []
+                value, unknown = 0, 0
                 self.irq_starts.append(cycle)
                 self.irq_states.append((value, unknown))
                 continue
@@ -1364,24 +1287,6 @@ class Model:
             clear = self.irq_clears.get(cycle, 0)
             value &= ~clear
             unknown &= ~clear
-            for w in waiting:
-                if w[0] < cycle:
-                    w[3] |= w[2] & clear
-
-            for w in opens.get(cycle, []):
-                unknown |= w[2]
-                value &= ~w[2]
-                waiting.append(w)
-            still = []
-            for w in waiting:
-                if w[1] != cycle:
-                    still.append(w)
-                    continue
-                known = w[2] & ~w[3]
-                value = (value | known) & ~w[3]
-                unknown = (unknown & ~known) | w[3]
-            waiting = still
-
             value |= sets.get(cycle, 0)
             unknown &= ~sets.get(cycle, 0)
             self.irq_starts.append(cycle)
@@ -1394,8 +1299,7 @@ class Model:
     def _irq_status(self, cycle):
         value, unknown = self._irq_at(cycle)
         if unknown:
-            raise ModelAmbiguity("IRQ_STATUS read in cycle %d: bits %x wait on the boundary a commit takes" %
-                                 (cycle, unknown))
+            raise ModelAmbiguity("IRQ_STATUS read in cycle %d before the first core reset" % cycle)
         return value
 
     def irq_pin(self):
@@ -1435,39 +1339,21 @@ class Model:
             op.data = self._irq_status(cycle) if addr == REG_IRQ_STATUS else self._counter(addr, cycle)
 
     def _counter(self, addr, cycle):
-        base_position = bisect.bisect_right(self.counter_bases, cycle) - 1
-        base = self.counter_bases[base_position] if base_position >= 0 else -1
-        if cycle - base <= READ_MARGIN + 2:
-            return None
+        """Increments made from the last clear or core reset to the cycle before the read."""
+        first = regs.count_first(self.count_from, cycle)
         if addr == REG_CNT_TIMING:
-            if self._near(self.marker_errors, cycle) or self._near(self.marker_errors, base):
-                return None
-            low = bisect.bisect_right(self.marker_errors, base)
-            high = bisect.bisect_left(self.marker_errors, cycle)
-            return high - low
+            return regs.count_sorted(self.marker_errors, first, cycle)
         if addr in (REG_CNT_APPLIED, REG_CNT_REJECTED):
-            total = 0
-            for first, last, commit in self.commit_ends:
-                if first - READ_MARGIN <= cycle <= last + READ_MARGIN:
-                    return None
-                if base < first and last < cycle and commit.good == (addr == REG_CNT_APPLIED):
-                    total += 1
-            return total
+            wanted = addr == REG_CNT_APPLIED
+            return sum(1 for decided, good in self.decisions if good == wanted and first <= decided < cycle)
         key = EVENT_COUNTERS[addr]
         total = 0
         for event in self.events:
-            if event.fate == "lost":
-                continue
             last = self.build.last_cycle(event.start)
-            if last <= base - READ_MARGIN or last >= cycle + READ_MARGIN:
-                continue
-            if event.fate == "O" or abs(last - base) <= READ_MARGIN or abs(last - cycle) <= READ_MARGIN:
-                return None
-            values = {counts[key] for _, counts in event.results.values()}
-            if len(values) != 1:
-                return None
-            total += values.pop()
-        return total
+            if not event.cut and event.fate != "lost" and first <= last < cycle:
+                (_, counts), = event.results.values()
+                total += counts[key]
+        return min(total, 0xFFFFFFFF)
 
     def expected_lines(self):
         lines = []

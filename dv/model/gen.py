@@ -25,6 +25,7 @@ class Scenario:
         self.shadow = m.default_words(build.n_regions)
         self.last_activity = 0
         self.configs = {}
+        self.flips = []
 
     # schedule
 
@@ -48,16 +49,39 @@ class Scenario:
     def slot_of(self, cycle):
         return (cycle - self.lock) // m.SLOT_CYCLES - 1
 
+    def reset(self, cycle, core, apb, length=5):
+        """A reset pulse, which aborts a pending commit, and with rst_core returns both banks to their defaults."""
+        self.stim.reset(cycle, core, apb)
+        self.stim.reset(cycle + length, 0, 0)
+        self.last_activity = max(self.last_activity, cycle + length)
+        if core:
+            self.flips = [(access, boundary) for access, boundary in self.flips if access >= cycle + length]
+        elif apb:
+            self.flips = [(access, boundary) for access, boundary in self.flips
+                          if access >= cycle + length or boundary <= cycle]
+
+    def commit_plan(self, write_cycle):
+        """(drain end, copy end, decision cycle) of a COMMIT written in write_cycle. The events of the bank that
+        the last flip left are in flight up to the last output word of the slot before the flip."""
+        access = write_cycle + 1
+        drain = access + 1
+        for _, boundary in self.flips:
+            if boundary <= access:
+                drain = max(drain, self.build.last_cycle(boundary - m.SLOT_CYCLES) + 1)
+        copy_end = drain + m.COPY_WORDS
+        return drain, copy_end, self.boundary_after(copy_end + 1) - 1
+
     def commit_done(self, write_cycle):
-        """First cycle at which a commit written in write_cycle has surely ended."""
-        certain = write_cycle + m.DEADLINE + self.build.out_offset + m.SLOT_CYCLES + m.COMMIT_COPY_CYCLES + \
-            m.COMMIT_MARGIN
-        return self.boundary_after(certain + 1) + 2 * m.READ_MARGIN
+        """First cycle after a commit written in write_cycle: the orbit boundary of its decision."""
+        return self.commit_plan(write_cycle)[2] + 1
 
     def finish(self, tail=0):
         self.stim.end = self.last_activity + m.DEADLINE + self.build.out_offset + m.SLOT_CYCLES + tail
 
     # APB
+
+    def apb_free(self, cycle):
+        return not any(c in self.apb_cycles for c in (cycle - 1, cycle, cycle + 1))
 
     def _free(self, cycle, exact):
         while any(c in self.apb_cycles for c in (cycle - 1, cycle, cycle + 1)):
@@ -99,7 +123,10 @@ class Scenario:
             crc ^= 1 << self.rng.randrange(32)
         if words or not good:
             cycle = self.write(cycle, m.REG_EXPECTED_CRC, crc).cycle + 2
-        return self.write(cycle, m.REG_CTRL, 1).cycle
+        cycle = self.write(cycle, m.REG_CTRL, 1).cycle
+        if good:
+            self.flips.append((cycle + 1, self.commit_done(cycle)))
+        return cycle
 
     def read_counters(self, cycle):
         for addr in sorted(m.EVENT_COUNTERS) + [m.REG_CNT_TIMING, m.REG_CNT_APPLIED, m.REG_CNT_REJECTED]:
@@ -786,8 +813,7 @@ def resets(sc):
 
     def pulse(cycle, core, apb, length=5, first_read=False):
         release = cycle + length
-        sc.stim.reset(cycle, core, apb)
-        sc.stim.reset(release, 0, 0)
+        sc.reset(cycle, core, apb, length)
         reset_cycles.append((cycle, release))
         if apb:
             sc.shadow = m.default_words(sc.build.n_regions)
@@ -868,6 +894,142 @@ def saturation(sc):
         sc.send_event(k, content, 0x8000 + k)
     sc.read_counters(sc.slot_start(7) + 30)
     sc.finish()
+
+
+# Register timing
+
+def probe(sc, centre, registers, parity=0, reach=4, first=0):
+    """Reads with their access phase in every other cycle from centre - reach to centre + reach, taking the
+    registers in turn. Cycles next to another transfer are skipped."""
+    reads = []
+    for access in range(centre - reach, centre + reach + 1):
+        if (access - centre - parity) % 2 or not sc.apb_free(access - 1):
+            continue
+        reads.append(sc.read(access - 1, registers[(first + len(reads)) % len(registers)], exact=True))
+    return reads
+
+
+def register_edges(sc):
+    sc.start()
+    r = sc.rng
+    build = sc.build
+    live = m.LIVE_BASE + 4 * 1
+    counters = [m.REG_CNT_EVENTS, m.REG_CNT_DROPS, m.REG_CNT_LINK_BASE, m.REG_CNT_OUTSIDE]
+    sc.write(10, m.REG_IRQ_MASK, 0x3, exact=True)
+    learns = []
+    plans = []
+    clears = []
+
+    def after_lock(parity):
+        probe(sc, sc.lock, [m.REG_STATUS], parity, reach=6)
+        learns.append(sc.slot_start(1) + m.LEARN_SHOWN)
+        probe(sc, learns[-1], [m.REG_STATUS], parity, reach=4)
+        for k in range(3):
+            probe(sc, build.last_cycle(sc.slot_start(k)), counters, (k + parity) % 2, reach=3, first=k)
+
+    def traffic(slots, base):
+        # link 4 is silent in every third event, which counts on CNT_LINK 4
+        for k in range(slots):
+            content = sc.random_event([r.randint(0, 6) for _ in range(m.N_LINKS)])
+            if k % 3 == 2:
+                content[4] = None
+            sc.send_event(k, content, base + k)
+
+    # lock, learn and event counters
+    after_lock(1)
+
+    # marker errors, CLEAR_COUNTERS in, before and after an increment, and in the cycle of a marker error
+    error = sc.slot_start(3) + 30
+    sc.stim.marker_override(error, 1, 0)
+    probe(sc, error, [m.REG_CNT_TIMING], 0, reach=3)
+    for k, offset in ((4, 0), (5, -1), (6, 1)):
+        last = build.last_cycle(sc.slot_start(k))
+        sc.write(last + offset - 1, m.REG_CTRL, 0x2, exact=True)
+        clears.append((sc.read(last + offset + 1, m.REG_CNT_EVENTS, exact=True), int(offset <= 0)))
+    error = sc.slot_start(8) + 40
+    sc.stim.marker_override(error, 0, 1)
+    sc.write(error - 1, m.REG_CTRL, 0x2, exact=True)
+    clears.append((sc.read(error + 1, m.REG_CNT_TIMING, exact=True), 1))
+
+    def place(copy_end, good):
+        drain = build.last_cycle(sc.flips[-1][1] - m.SLOT_CYCLES) + 1 if sc.flips else 0
+        write_cycle = copy_end - m.COPY_WORDS - 2
+        require(write_cycle + 2 >= drain, "the COMMIT for the copy ending in %d meets a drain" % copy_end)
+        at = sc.commit(0, [(1, r.randint(100, 900)), (9, r.randint(0, 30))], good, at=write_cycle)
+        plan = sc.commit_plan(at)
+        require(plan[1] == copy_end, "the copy of the COMMIT in %d does not end in %d" % (at, copy_end))
+        plans.append((at, good) + plan)
+        return plan
+
+    # copies ending at S - 2, S - 1 and S of an orbit boundary
+    now = sc.slot_start(10)
+    registers = [m.REG_STATUS, m.REG_LAST_CRC, m.REG_STATUS, live, m.REG_STATUS, m.REG_CNT_APPLIED, m.REG_STATUS,
+                 m.REG_IRQ_STATUS, m.REG_STATUS, m.REG_CNT_REJECTED]
+    for index, (delta, good) in enumerate(((-2, True), (-1, False), (0, True), (-1, True))):
+        boundary = sc.boundary_after(now + m.COPY_WORDS + 20)
+        _, copy_end, decision = place(boundary + delta, good)
+        parity = index % 2
+        if decision - copy_end < 8:
+            probe(sc, copy_end, registers, parity, reach=6, first=index)
+        else:
+            probe(sc, copy_end, registers, parity, reach=4, first=index)
+            probe(sc, decision + 1, registers, parity, reach=4, first=index + 1)
+        now = max(decision, build.last_cycle(decision + 1 - m.SLOT_CYCLES)) + 8
+
+    # a commit that waits out the drain of the bank the last flip left, with CLEAR_COUNTERS in its decision cycle
+    at = sc.commit(0, [], True, at=plans[-1][4] + 15)
+    drain, copy_end, decision = sc.commit_plan(at)
+    require(drain > at + 100, "the drain of the COMMIT in %d is short" % at)
+    plans.append((at, True, drain, copy_end, decision))
+    probe(sc, drain, [m.REG_STATUS], 0, reach=3)
+    probe(sc, copy_end, [m.REG_STATUS, m.REG_LAST_CRC], 1, reach=3)
+    sc.write(decision - 1, m.REG_CTRL, 0x2, exact=True)
+    clears.append((sc.read(decision + 1, m.REG_CNT_APPLIED, exact=True), 1))
+    probe(sc, decision + 4, [live, m.REG_STATUS], 0, reach=2)
+
+    # core reset with reads on even offsets, then the relock
+    start = decision + 200
+    traffic(sc.slot_of(start), 0x1000)
+    sc.reset(start, 1, 0, 6)
+    for offset, addr in ((-2, m.REG_STATUS), (0, m.REG_STATUS), (2, m.REG_LAST_CRC), (4, m.REG_CNT_EVENTS),
+                         (6, m.REG_STATUS), (8, live), (10, m.REG_CNT_EVENTS), (12, m.REG_STATUS)):
+        sc.read(start + offset - 1, addr, exact=True)
+    period = build.orbit_cycles
+    sc.lock = sc.stim.timing_start + -(-(start + 6 - sc.stim.timing_start) // period) * period
+    after_lock(0)
+
+    # a commit whose decision cycle is the first cycle of a core reset, with reads on odd offsets
+    at = sc.commit(sc.slot_start(9), [(1, 321)])
+    cut = sc.commit_plan(at)[2]
+    sc.reset(cut, 1, 0, 4)
+    traffic(sc.slot_of(cut) + 1, 0x2000)
+    for offset, addr in ((-3, m.REG_LAST_CRC), (-1, m.REG_STATUS), (1, m.REG_STATUS), (3, m.REG_STATUS),
+                         (5, m.REG_STATUS), (7, m.REG_LAST_CRC), (9, m.REG_CNT_APPLIED), (11, live)):
+        sc.read(cut + offset - 1, addr, exact=True)
+    sc.finish()
+
+    def check(model):
+        for op, value in clears:
+            require(op.data == value, "read of %03x in %d after CLEAR_COUNTERS gives %s, planned %d" %
+                    (op.addr, op.access, op.data, value))
+        decided = {cycle: good for cycle, good in model.decisions}
+        for at, good, _, _, decision in plans:
+            require(decided.get(decision) == good, "the COMMIT in %d was not decided in %d" % (at, decision))
+        waits = {decision - copy_end for _, _, _, copy_end, decision in plans}
+        require({0, 1, build.orbit_cycles - 1} <= waits, "orbit waits seen: %s" % sorted(waits))
+        require(cut not in decided, "the commit cut by a core reset was decided")
+        require(model.learns == learns, "STATUS shows the ID learned from %s, planned %s" % (model.learns, learns))
+    return check
+
+
+def require(condition, text):
+    if not condition:
+        raise AssertionError(text)
+
+
+def require_all_checked(sc):
+    unchecked = ["%03x in %d" % (op.addr, op.access) for op in sc.stim.apb if not op.write and op.data is None]
+    require(not unchecked, "reads left unchecked: " + ", ".join(unchecked[:8]))
 
 
 # Boundary particles
@@ -1294,6 +1456,8 @@ SCENARIOS = {
     "halo_capacity": (halo_capacity, 26, "full halos next to softer home objects, more home objects than places"),
     "boundary_random": (boundary_random, 27, "random events with most objects within a halo of a boundary, then an "
                                              "eta boundary and other halo widths from commits"),
+    "register_edges": (register_edges, 28, "copies ending at S - 2, S - 1 and S of an orbit boundary, a drain, "
+                                           "reads around locks, learns, increments, clears, flips and core resets"),
 }
 
 
@@ -1311,8 +1475,11 @@ def main():
         func, seed, comment = SCENARIOS[name]
         begin = time.time()
         sc = Scenario(build, seed * 1000 + args.regions * 40 + args.tracks, "%s: %s" % (name, comment))
-        func(sc)
+        check = func(sc)
         model = sc.run(args.out, name)
+        if check is not None:
+            check(model)
+        require_all_checked(sc)
         frames = sum(1 for e in model.events if e.fate == "F")
         print("%-15s %5d frames %7d cycles %6.1f s" % (name, frames, sc.stim.end, time.time() - begin))
 

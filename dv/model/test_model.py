@@ -389,33 +389,40 @@ class Interrupts(unittest.TestCase):
         self.assertEqual(model.irq_pin(), [(1, 1588, 0), (1589, 1601, 1), (1602, 2380, 0), (2381, 2381, 1),
                                            (2382, 2500, 0)])
 
-    def test_open_boundary_is_refused(self):
+    def test_commit_phases(self):
+        # COMMIT access 1201, drain ends 1202, copy 1203 to 1458, decision 1588 before the boundary at 1589.
+        # Reads are keyed by their setup cycle, one before the access.
         stim = self.stim
-        stim.end = 2500
+        stim.end = 1700
         self.commit(1200, True)
-        read = stim.read(1700, m.REG_IRQ_STATUS)
-        with self.assertRaises(m.ModelAmbiguity):
-            self.run_model()
-        # the second boundary settles the bit, a masked open bit leaves the pin known, an unmasked one does not
-        stim.apb.remove(read)
-        settled = stim.read(2381, m.REG_IRQ_STATUS)
-        self.assertEqual(self.run_model().irq_pin(), [(1, 2500, 0)])
-        self.assertEqual(settled.data & 0x1, 0x1)
-        stim.write(20, m.REG_IRQ_MASK, 0x1)
-        with self.assertRaises(m.ModelAmbiguity):
-            self.run_model().irq_pin()
+        reads = {setup: stim.read(setup, addr) for setup, addr in (
+            (1202, m.REG_STATUS), (1455, m.REG_STATUS), (1457, m.REG_LAST_CRC),
+            (1459, m.REG_LAST_CRC), (1461, m.REG_STATUS), (1585, m.REG_IRQ_STATUS), (1587, m.REG_STATUS),
+            (1590, m.REG_STATUS), (1592, m.REG_IRQ_STATUS), (1594, m.REG_CNT_APPLIED), (1596, m.LIVE_BASE))}
+        model = self.run_model()
+        crc = m.words_crc(m.default_words(6))
+        self.assertEqual(model.decisions, [(1588, True)])
+        self.assertEqual([reads[c].data for c in (1202, 1455, 1461, 1587, 1590)], [0x15, 0x15, 0x1D, 0x1D, 0x121])
+        self.assertEqual([reads[c].data for c in (1457, 1459)], [0, crc])
+        self.assertEqual([reads[c].data & 0x3 for c in (1585, 1592)], [0, 1])
+        self.assertEqual(reads[1594].data, 1)
+        self.assertEqual(reads[1596].data, m.default_words(6)[0])
 
-
-    def test_clear_between_open_boundaries(self):
-        stim = self.stim
-        stim.end = 2500
-        self.commit(1200, True)
-        stim.write(1700, m.REG_IRQ_STATUS, 0x1, strb=0x1)
-        cleared = stim.read(1702, m.REG_IRQ_STATUS)
-        stim.read(2400, m.REG_IRQ_STATUS)
-        with self.assertRaises(m.ModelAmbiguity):
-            self.run_model()
-        self.assertEqual(cleared.data & 0x1, 0)
+    def test_apb_reset_at_the_end_of_the_copy(self):
+        # an abort in the last copy cycle leaves LAST_CRC alone, one in the first orbit wait cycle does not
+        crc = m.words_crc(m.default_words(6))
+        for reset, expected in ((1458, 0), (1459, crc)):
+            self.setUp()
+            stim = self.stim
+            stim.end = 1700
+            self.commit(1200, True)
+            stim.reset(reset, 0, 1)
+            stim.reset(reset + 1, 0, 0)
+            last_crc = stim.read(1500, m.REG_LAST_CRC)
+            status = stim.read(1600, m.REG_STATUS)
+            model = self.run_model()
+            self.assertEqual(model.decisions, [])
+            self.assertEqual((last_crc.data, status.data), (expected, 0x01))
 
 
 class Identity(unittest.TestCase):
