@@ -114,12 +114,13 @@ Output FIFO
 -----------
 
 The kept tracks of an event are written from S + R0 + FIT_LAT and read from S + 198, so every FIFO holds a full event
-while its frame is sent and the first tracks of the next event are written behind it. Counted until a word leaves
-the link, the peak is 198 - R0 - FIT_LAT words, which is 69 here: 64 words of the event being sent and the first
-134 - R0 - FIT_LAT = 5 words of the next. The reads run two cycles ahead of the link, so the pointers see at most 67.
-The peak grows as R0 + FIT_LAT shrinks (91 words with R0 87 and FIT_LAT 20), and 128 entries cover any R0 + FIT_LAT
-of at least 70 cycles. The output checker asserts that the FIFO never overflows or underflows and never exceeds
-198 - R0 - FIT_LAT words.
+while its frame is sent and the first tracks of the next event are written behind it. The next event starts writing
+at S + 66 + R0 + FIT_LAT, three cycles before the first read, so the FIFO holds at most 196 - R0 - FIT_LAT entries,
+which is 67 here: 64 words of the event being sent and 3 words of the next. This count is taken from the write and
+read enables, which is what the output checker tracks, and the checker asserts that it never goes past 67 and that
+the FIFO never overflows or underflows. Because the reads run two cycles ahead of the link, a count that keeps each
+word until it leaves the link reaches 69. The peak grows as R0 + FIT_LAT shrinks (89 entries with R0 87 and
+FIT_LAT 20), and 128 entries cover any R0 + FIT_LAT of at least 68 cycles.
 
 Storage
 -------

@@ -27,7 +27,10 @@ module dpf_tf_output_chk
 );
 
   localparam int unsigned HEADER_DELAY = HEADER_CYCLE - READOUT_START - FIT_LAT;
-  localparam int unsigned PEAK = HEADER_DELAY;
+
+  // Occupancy as the enables see it. An event is read from S + HEADER_CYCLE - 1, and by then the next event, one
+  // slot later, has written its first HEADER_DELAY - 1 - SLOT_CYCLES = 3 words, so the peak is 64 + 3 = 67.
+  localparam int unsigned PEAK = LANE_TRACKS + HEADER_DELAY - 1 - SLOT_CYCLES;
   localparam int unsigned OCCUPANCY_W = $clog2(OUT_FIFO_DEPTH + 2);
   localparam int unsigned STAMPS = 4;
   localparam int unsigned STAMP_W = 16;
