@@ -103,8 +103,9 @@ quietly without covering its case.
      - copies ending at S - 2, S - 1 and S of an orbit boundary, drains after a flip, APB resets at the end of a copy,
        in the orbit wait and in the decision cycle, with reads around every phase change
    * - ``register_edges``
-     - reads of STATUS, LIVE, LAST_CRC and the counters around locks, learns, counter increments, CLEAR_COUNTERS, a
-       flip and core resets
+     - reads of STATUS, LIVE, LAST_CRC and the counters around two locks, the cycles S + 15 to S + 23 of two learns,
+       counter increments, CLEAR_COUNTERS, a flip, and the first, second and last cycle of two core resets and the
+       cycle after each
    * - ``resets``
      - each reset alone and both together in traffic, an APB access and a link word in the first cycle after each,
        and a commit aborted by each reset

@@ -29,11 +29,10 @@ specification ("Interrupts"). Every IRQ_STATUS read is compared exactly, and the
 without an expected value. The scoreboard checks ``irq`` in every cycle from cycle 1, the first after the reset that
 starts every test, to the end of the run, and fails when it has not checked all of them.
 
-The model leaves one thing open. When the drain and copy of a commit may end on either side of an orbit boundary, it
-does not know which of the two boundaries the commit takes, so the commit's bit is open from the first of them until
-the second. After a clear between the two, the bit stays open until it is cleared, set or reset again. The model
-stops with an error when a read or an unmasked bit meets such an open bit, and the generator keeps its IRQ_STATUS
-reads and interrupt masks away from them.
+The model also follows the commit phases, LAST_CRC, STATUS, LIVE and the counters to the cycle, so every APB read
+is compared exactly, and the generator stops when a read would be left without an expected value. One thing is left
+open. A frame whose last output word falls within two cycles of the first cycle of a core reset may appear or not,
+and the scoreboard accepts either.
 
 .. list-table:: Scenarios of ``dv/model/gen.py``
    :header-rows: 1
@@ -77,6 +76,12 @@ reads and interrupt masks away from them.
      - commits 1 to 400 cycles after a flip, in and before the boundary cycle, refused accesses while pending, a bad
        CRC with six events in flight, each interrupt bit set, read, masked and unmasked on ``irq`` and cleared, and
        clears of the link, applied and rejected bits in the cycle that sets them and in the cycle after
+     - default
+   * - ``register_edges``
+     - copies ending at S - 2, S - 1 and S of an orbit boundary, good and bad, a drain after a flip, reads of STATUS,
+       LIVE, LAST_CRC, IRQ_STATUS and the counters around two locks, two learns, counter and CNT_TIMING increments,
+       CLEAR_COUNTERS in, before and after an increment and in a decision cycle, and two core resets, one in a
+       commit's decision cycle
      - default
    * - ``resets``
      - each reset alone in mid-traffic and in each commit phase, accesses in the first cycle after release,

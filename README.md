@@ -251,6 +251,9 @@ Dahlia-PF:
   in the linking cone, its energy can appear twice or not at all. This is how the specification defines linking in
   overlapping regions, and the tests compare such events with the model word for word. The object balance stays
   exact in every case.
+- The Dahlia-PF scoreboard accepts a frame whose last output word falls within two cycles of the first cycle of a
+  core reset whether it appears or not (the model marks it optional), so the exact edge of "events in flight are
+  lost" is not checked there. The track finder's scoreboard drops a frame cut by a core reset in the same way.
 - `make elab` does not flag an undriven variable, because slang gives it its initial value. Verilator `-Wall` in
   `make lint` reports it.
 
@@ -272,8 +275,3 @@ Track finder:
   same value, M28 an elaboration-time check whose condition is false either way), because eqy did not get through
   partitioning the front in 13 minutes and was not tried on the fit lane. The eqy proof of M29 is not part of
   `make formal`, because it takes 200 s.
-- The reference model does not follow the commit phases to the cycle. It takes the end of a commit's copy as unknown
-  inside a window of a few cycles and moves a COMMIT write so that no orbit boundary falls in that window, so a copy
-  that finishes in the cycle just before an orbit boundary is not tested at top level. STATUS, LIVE, LAST_CRC and
-  counter reads within three cycles of a lock, a learn, a reset edge, a flip or a counter increment are not checked.
-  IRQ_STATUS and `irq` are checked in every cycle.
