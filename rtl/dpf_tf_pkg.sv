@@ -16,6 +16,18 @@ package dpf_tf_pkg;
   localparam int unsigned HEADER_CYCLE = 199;
   localparam int unsigned STORE_BUFFERS = 3;
   localparam int unsigned OUT_FIFO_DEPTH = 128;
+  localparam int unsigned STORE_BUFFER_W = $clog2(STORE_BUFFERS);
+
+  // Candidate column and row, sized for the largest array of 32 columns by 64 rows
+  localparam int unsigned CAND_COLUMN_W = 5;
+  localparam int unsigned CAND_ROW_W = 6;
+
+  // Signed column offset from the array centre, wide enough for twice the offset
+  localparam int unsigned COLUMN_OFFSET_W = CAND_COLUMN_W + 2;
+
+  // Range that min_layers is clamped to
+  localparam int unsigned MIN_LAYERS_LOW = 4;
+  localparam int unsigned MIN_LAYERS_HIGH = 6;
 
   // Stub word on input link l
   localparam int unsigned STUB_PHI_LSB = 0;
@@ -101,8 +113,8 @@ package dpf_tf_pkg;
 
   // Bend window entry
   typedef struct packed {
-    logic [4:0] first;
-    logic [4:0] last;
+    logic [CAND_COLUMN_W-1:0] first;
+    logic [CAND_COLUMN_W-1:0] last;
   } dpf_tf_window_t;
 
   localparam int unsigned BEND_ENTRIES = 16;
@@ -236,8 +248,8 @@ package dpf_tf_pkg;
       cfg.e_shift[l] = words[TW_E_SHIFT][SHIFT_W*l+:SHIFT_W];
       cfg.f_shift[l] = words[TW_F_SHIFT][SHIFT_W*l+:SHIFT_W];
       for (int unsigned b = 0; b < BEND_ENTRIES; b++) begin
-        cfg.window[l][b].first = words[TW_WINDOW_BASE+8*l+b/2][16*(b%2)+:5];
-        cfg.window[l][b].last = words[TW_WINDOW_BASE+8*l+b/2][16*(b%2)+8+:5];
+        cfg.window[l][b].first = words[TW_WINDOW_BASE+8*l+b/2][16*(b%2)+:CAND_COLUMN_W];
+        cfg.window[l][b].last  = words[TW_WINDOW_BASE+8*l+b/2][16*(b%2)+8+:CAND_COLUMN_W];
       end
     end
     for (int unsigned p = 0; p < N_PATTERNS; p++) begin
