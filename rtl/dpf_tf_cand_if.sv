@@ -5,10 +5,10 @@ interface dpf_tf_cand_if;
   // start pulses at S + READOUT_START for every event, and candidates follow from that cycle without a gap
   logic start;
   logic valid;
-  logic [4:0] column;
-  logic [5:0] row;
+  logic [CAND_COLUMN_W-1:0] column;
+  logic [CAND_ROW_W-1:0] row;
   dpf_tf_cell_t [N_LAYERS-1:0] cells;
-  logic [1:0] store_buffer;
+  logic [STORE_BUFFER_W-1:0] store_buffer;
   logic bank;
 
   modport source(

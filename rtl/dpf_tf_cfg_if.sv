@@ -4,6 +4,11 @@ interface dpf_tf_cfg_if;
 
   dpf_tf_cfg_t bank[2];
 
-  modport source(output bank);
-  modport sink(input bank);
+  modport source(
+      output bank
+  );
+
+  modport sink(
+      input bank
+  );
 endinterface

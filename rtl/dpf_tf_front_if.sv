@@ -10,6 +10,19 @@ interface dpf_tf_front_if;
   logic [N_LANES-1:0][CAND_W-1:0] candidates;
   logic [N_LANES-1:0][CAND_W-1:0] truncated;
 
-  modport source(output valid, output excess, output overflow, output candidates, output truncated);
-  modport sink(input valid, input excess, input overflow, input candidates, input truncated);
+  modport source(
+      output valid,
+      output excess,
+      output overflow,
+      output candidates,
+      output truncated
+  );
+
+  modport sink(
+      input valid,
+      input excess,
+      input overflow,
+      input candidates,
+      input truncated
+  );
 endinterface

@@ -8,6 +8,21 @@ interface dpf_tf_track_if;
   logic duplicate;
   logic [63:0] word;
 
-  modport source(output start, output valid, output kept, output rejected, output duplicate, output word);
-  modport sink(input start, input valid, input kept, input rejected, input duplicate, input word);
+  modport source(
+      output start,
+      output valid,
+      output kept,
+      output rejected,
+      output duplicate,
+      output word
+  );
+
+  modport sink(
+      input start,
+      input valid,
+      input kept,
+      input rejected,
+      input duplicate,
+      input word
+  );
 endinterface
