@@ -9,7 +9,7 @@ module dpf_tf_stub_store
     input logic clk,
 
     input logic [N_LAYERS-1:0] write_valid,
-    input logic [1:0] write_buffer,
+    input logic [STORE_BUFFER_W-1:0] write_buffer,
     input logic [STUB_ID_W-1:0] write_id,
     input dpf_tf_stub_t [N_LAYERS-1:0] write_stub,
 
@@ -20,16 +20,15 @@ module dpf_tf_stub_store
   // Packed, so that synthesis keeps the stubs as flops rather than inferring a memory
   dpf_tf_stub_t [STORE_BUFFERS-1:0][N_LAYERS-1:0][N_STUBS-1:0] stub_q;
 
-  localparam int unsigned BUFFER_INDEX_W = $clog2(STORE_BUFFERS);
   localparam int unsigned ID_INDEX_W = $clog2(N_STUBS);
 
   // Requests past the last buffer or ID read as zero, so no index leaves the array
-  function automatic dpf_tf_stub_t read_stub(input logic [1:0] buffer, input logic [2:0] layer,
+  function automatic dpf_tf_stub_t read_stub(input logic [STORE_BUFFER_W-1:0] buffer, input logic [2:0] layer,
                                              input logic [STUB_ID_W-1:0] id);
     if (32'(buffer) >= STORE_BUFFERS || 32'(id) >= N_STUBS) begin
       return '0;
     end
-    return stub_q[buffer[BUFFER_INDEX_W-1:0]][layer][id[ID_INDEX_W-1:0]];
+    return stub_q[buffer][layer][id[ID_INDEX_W-1:0]];
   endfunction
 
   // Write
@@ -37,7 +36,7 @@ module dpf_tf_stub_store
     for (genvar b = 0; b < STORE_BUFFERS; b++) begin : g_buffer
       for (genvar i = 0; i < N_STUBS; i++) begin : g_stub
         always_ff @(posedge clk) begin
-          if (write_valid[l] && write_buffer == 2'(b) && write_id == STUB_ID_W'(i)) begin
+          if (write_valid[l] && write_buffer == STORE_BUFFER_W'(b) && write_id == STUB_ID_W'(i)) begin
             stub_q[b][l][i] <= write_stub[l];
           end
         end
@@ -46,7 +45,7 @@ module dpf_tf_stub_store
   end
 
   // Reads, one multiplexer per port, layer and ID
-  logic [1:0] read_buffer[2];
+  logic [STORE_BUFFER_W-1:0] read_buffer[2];
   logic [N_LAYERS-1:0][IDS_PER_CELL-1:0][STUB_ID_W-1:0] read_id[2];
   dpf_tf_stub_t read_q[2][N_LAYERS][IDS_PER_CELL];
 

@@ -13,13 +13,14 @@ module dpf_tf_stub_store_chk
     input logic [SLOTS-1:0] slot_active,
     input logic [AGE_W-1:0] slot_age[SLOTS],
     input logic [N_LAYERS-1:0] write_valid,
-    input logic [1:0] write_buffer,
+    input logic [STORE_BUFFER_W-1:0] write_buffer,
     input logic read_init,
-    input logic [1:0] read_store_buffer
+    input logic [STORE_BUFFER_W-1:0] read_store_buffer
 );
 
-  // Fit lanes fetch up to FIT_LAT cycles after the last candidate leaves
-  localparam int unsigned FETCH_SPAN = 2 + LANE_TRACKS + FIT_LAT + 1;
+  // A fit lane fetches in the cycle of each candidate, so the fetches run from init + 2 to init + 1 + LANE_TRACKS.
+  // The store registers the read, so a write in the last fetch cycle would still be safe, but we flag it too.
+  localparam int unsigned FETCH_SPAN = 1 + LANE_TRACKS;
   localparam int unsigned SPAN_W = $clog2(FETCH_SPAN + 1);
 
   logic [SPAN_W-1:0] fetching_q[SLOTS];
@@ -30,7 +31,7 @@ module dpf_tf_stub_store_chk
     for (int unsigned b = 0; b < SLOTS; b++) begin
       if (rst) begin
         fetching_q[b] <= '0;
-      end else if (read_init && read_store_buffer == 2'(b)) begin
+      end else if (read_init && read_store_buffer == STORE_BUFFER_W'(b)) begin
         fetching_q[b] <= SPAN_W'(FETCH_SPAN);
       end else if (fetching_q[b] != '0) begin
         fetching_q[b] <= fetching_q[b] - 1'b1;
@@ -47,7 +48,7 @@ module dpf_tf_stub_store_chk
   end
 
   a_write_in_fill :
-  assert property (@(posedge clk) disable iff (rst) |write_valid |-> write_buffer < 2'(SLOTS) && filling[write_buffer]);
+  assert property (@(posedge clk) disable iff (rst) |write_valid |-> write_buffer < STORE_BUFFER_W'(SLOTS) && filling[write_buffer]);
 
   a_write_not_fetched :
   assert property (@(posedge clk) disable iff (rst) |write_valid |-> !fetching[write_buffer]);
