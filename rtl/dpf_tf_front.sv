@@ -59,7 +59,7 @@ module dpf_tf_front
   logic [COUNT_W-1:0] slot_excess_q[SLOTS];
   logic [OVERFLOW_W-1:0] slot_overflow_q[SLOTS];
   logic [N_LANES-1:0][CAND_W-1:0] slot_candidates_q[SLOTS];
-  logic [1:0] next_slot_q;
+  logic [STORE_BUFFER_W-1:0] next_slot_q;
   logic next_parity_q;
 
   function automatic logic [SLOTS-1:0] slots_at(input logic [AGE_W-1:0] age);
@@ -70,11 +70,11 @@ module dpf_tf_front
     return found;
   endfunction
 
-  function automatic logic [1:0] slot_index(input logic [SLOTS-1:0] one_hot);
-    logic [1:0] index;
+  function automatic logic [STORE_BUFFER_W-1:0] slot_index(input logic [SLOTS-1:0] one_hot);
+    logic [STORE_BUFFER_W-1:0] index;
     index = '0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      index = index | (one_hot[s] ? 2'(s) : '0);
+      index = index | (one_hot[s] ? STORE_BUFFER_W'(s) : '0);
     end
     return index;
   endfunction
@@ -91,17 +91,18 @@ module dpf_tf_front
 
   // Counts arriving for a slot
   logic [2:0] excess_q;
-  logic [1:0] fill_slot_q;
+  logic [STORE_BUFFER_W-1:0] fill_slot_q;
   logic overflow_valid;
   logic [OVERFLOW_W-1:0] overflow_count;
-  logic [1:0] overflow_slot;
+  logic [STORE_BUFFER_W-1:0] overflow_slot;
   logic [N_LANES-1:0] lane_count_valid;
-  logic [N_LANES-1:0][1:0] lane_count_slot;
+  logic [N_LANES-1:0][STORE_BUFFER_W-1:0] lane_count_slot;
   logic [N_LANES-1:0][CAND_W-1:0] lane_count;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       slot_active_q <= '0;
+      slot_age_q    <= '{default: '0};
       next_slot_q   <= '0;
       next_parity_q <= 1'b0;
     end else begin
@@ -118,7 +119,7 @@ module dpf_tf_front
         slot_age_q[next_slot_q] <= AGE_W'(1);
         slot_bank_q[next_slot_q] <= lanes.bank;
         slot_parity_q[next_slot_q] <= next_parity_q;
-        next_slot_q <= (next_slot_q == 2'(SLOTS - 1)) ? '0 : next_slot_q + 1'b1;
+        next_slot_q <= (next_slot_q == STORE_BUFFER_W'(SLOTS - 1)) ? '0 : next_slot_q + 1'b1;
         next_parity_q <= ~next_parity_q;
       end
     end
@@ -126,19 +127,19 @@ module dpf_tf_front
 
   always_ff @(posedge clk) begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (lanes.first && next_slot_q == 2'(s)) begin
+      if (lanes.first && next_slot_q == STORE_BUFFER_W'(s)) begin
         slot_excess_q[s]   <= '0;
         slot_overflow_q[s] <= '0;
       end else begin
-        if (fill_slot_q == 2'(s)) begin
+        if (fill_slot_q == STORE_BUFFER_W'(s)) begin
           slot_excess_q[s] <= slot_excess_q[s] + COUNT_W'(excess_q);
         end
-        if (overflow_valid && overflow_slot == 2'(s)) begin
+        if (overflow_valid && overflow_slot == STORE_BUFFER_W'(s)) begin
           slot_overflow_q[s] <= slot_overflow_q[s] + overflow_count;
         end
       end
       for (int unsigned k = 0; k < N_LANES; k++) begin
-        if (lane_count_valid[k] && lane_count_slot[k] == 2'(s)) begin
+        if (lane_count_valid[k] && lane_count_slot[k] == STORE_BUFFER_W'(s)) begin
           slot_candidates_q[s][k] <= lane_count[k];
         end
       end
@@ -146,9 +147,6 @@ module dpf_tf_front
   end
 
   // Lane input
-  // Words are taken only from lanes.first to lanes.last, so a partial event seen after a reset is dropped.
-  logic receiving_q;
-  logic [N_LAYERS-1:0] accepted;
   logic [N_LAYERS-1:0] kept;
   logic [N_LAYERS-1:0] excess;
   logic [N_LAYERS-1:0] kept_q;
@@ -156,27 +154,19 @@ module dpf_tf_front
   dpf_tf_stub_t [N_LAYERS-1:0] stub_q;
   logic [N_LAYERS-1:0][STUB_BEND_W-1:0] bend_q;
 
-  assign accepted = (lanes.first || receiving_q) ? lanes.valid : '0;
-
   if (N_STUBS >= MAX_LINK_OBJ) begin : g_keep_all
-    assign kept   = accepted;
+    assign kept   = lanes.valid;
     assign excess = '0;
   end else begin : g_keep_some
-    assign kept   = (lanes.index < STUB_ID_W'(N_STUBS)) ? accepted : '0;
-    assign excess = (lanes.index < STUB_ID_W'(N_STUBS)) ? '0 : accepted;
+    assign kept   = (lanes.index < STUB_ID_W'(N_STUBS)) ? lanes.valid : '0;
+    assign excess = (lanes.index < STUB_ID_W'(N_STUBS)) ? '0 : lanes.valid;
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      receiving_q <= 1'b0;
-      kept_q <= '0;
+      kept_q   <= '0;
       excess_q <= '0;
     end else begin
-      if (lanes.first) begin
-        receiving_q <= 1'b1;
-      end else if (lanes.last) begin
-        receiving_q <= 1'b0;
-      end
       kept_q   <= kept;
       excess_q <= 3'($countones(excess));
     end
@@ -198,7 +188,21 @@ module dpf_tf_front
   logic [2:0] min_layers_q;
   logic fill_clear_q;
   logic fill_buffer_q;
-  logic [1:0] write_slot_q;
+  logic [STORE_BUFFER_W-1:0] write_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fill_slot_q  <= '0;
+      write_slot_q <= '0;
+    end else begin
+      if (lanes.first) begin
+        fill_slot_q <= next_slot_q;
+      end
+      if (|at_write_count) begin
+        write_slot_q <= slot_index(at_write_count);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -208,7 +212,6 @@ module dpf_tf_front
     end
     if (lanes.first) begin
       fill_bank_q <= lanes.bank;
-      fill_slot_q <= next_slot_q;
       kr_q <= cfg.bank[lanes.bank].kr;
       r_t_q <= cfg.bank[lanes.bank].r_t;
     end
@@ -220,16 +223,13 @@ module dpf_tf_front
     end
     if (|at_fill_setup) begin
       fill_buffer_q <= |(at_fill_setup & slot_parity_q);
-      if (cfg.bank[fill_bank_q].min_layers < 3'd4) begin
-        min_layers_q <= 3'd4;
+      if (cfg.bank[fill_bank_q].min_layers < 3'(MIN_LAYERS_LOW)) begin
+        min_layers_q <= 3'(MIN_LAYERS_LOW);
       end else if (cfg.bank[fill_bank_q].min_layers > 3'd6) begin
-        min_layers_q <= 3'd6;
+        min_layers_q <= 3'(MIN_LAYERS_HIGH);
       end else begin
         min_layers_q <= cfg.bank[fill_bank_q].min_layers;
       end
-    end
-    if (|at_write_count) begin
-      write_slot_q <= slot_index(at_write_count);
     end
   end
 
@@ -319,24 +319,16 @@ module dpf_tf_front
   end
 
   // Overflow count
-  logic overflow_bits_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      overflow_bits_q <= 1'b0;
-    end else if (|at_write_count) begin
-      overflow_bits_q <= 1'b1;
-    end
-  end
-
+  // The count runs every cycle. Columns raise overflow bits only while they fill, so between fills it adds zero to
+  // the slot of the last write.
   dpf_tf_hough_count #(
       .WIDTH  (2 * N_LAYERS * N_QPT),
       .COUNT_W(OVERFLOW_W),
-      .TAG_W  (2)
+      .TAG_W  (STORE_BUFFER_W)
   ) u_overflow_count (
       .clk(clk),
       .rst(rst),
-      .in_valid(overflow_bits_q),
+      .in_valid(1'b1),
       .in_bits(column_overflow),
       .in_tag(write_slot_q),
       .out_valid(overflow_valid),
@@ -346,7 +338,7 @@ module dpf_tf_front
 
   // Readout lanes, lane 0 walking down from column HALF - 1 and lane 1 up from column HALF
   logic read_init_q;
-  logic [1:0] read_store_buffer_q;
+  logic [STORE_BUFFER_W-1:0] read_store_buffer_q;
   logic read_bank_q;
 
   always_ff @(posedge clk) begin
