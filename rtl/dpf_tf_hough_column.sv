@@ -42,17 +42,18 @@ module dpf_tf_hough_column
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      low_q   <= '0;
-      high_q  <= '0;
-      clear_q <= 1'b0;
+      low_q    <= '0;
+      high_q   <= '0;
+      clear_q  <= 1'b0;
+      buffer_q <= 1'b0;
     end else begin
-      low_q   <= fill_low;
-      high_q  <= fill_high;
-      clear_q <= fill_clear;
+      low_q    <= fill_low;
+      high_q   <= fill_high;
+      clear_q  <= fill_clear;
+      buffer_q <= fill_buffer;
     end
     row_q <= fill_row;
     id_q <= fill_id;
-    buffer_q <= fill_buffer;
     min_layers_q <= min_layers;
   end
 
