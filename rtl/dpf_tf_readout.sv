@@ -17,7 +17,7 @@ module dpf_tf_readout
     input logic rst,
 
     input logic init,
-    input logic [1:0] init_store_buffer,
+    input logic [STORE_BUFFER_W-1:0] init_store_buffer,
     input logic init_bank,
 
     input logic [N_PHI-1:0] rows[N_COLUMNS],
@@ -28,7 +28,7 @@ module dpf_tf_readout
     dpf_tf_cand_if.source cand,
 
     output logic count_valid,
-    output logic [1:0] count_buffer,
+    output logic [STORE_BUFFER_W-1:0] count_buffer,
     output logic [CAND_W-1:0] count
 );
 
@@ -84,7 +84,7 @@ module dpf_tf_readout
   logic active_q;
   logic finding_first_q;
   logic [EMIT_W-1:0] emitted_q;
-  logic [1:0] store_buffer_q;
+  logic [STORE_BUFFER_W-1:0] store_buffer_q;
   logic bank_q;
 
   logic current_valid_q;
@@ -153,7 +153,15 @@ module dpf_tf_readout
   end
 
   always_ff @(posedge clk) begin
-    if (init) begin
+    if (rst) begin
+      store_buffer_q <= '0;
+      bank_q <= 1'b0;
+      current_walk_q <= '0;
+      current_rows_q <= '0;
+      waiting_walk_q <= '0;
+      waiting_rows_q <= '0;
+      remaining_q <= '0;
+    end else if (init) begin
       store_buffer_q <= init_store_buffer;
       bank_q <= init_bank;
       current_walk_q <= walk_index(first_column);
@@ -212,8 +220,8 @@ module dpf_tf_readout
       cand.start <= finding_first_q;
       cand.valid <= emit;
     end
-    cand.column <= DESCENDING ? 5'(FIRST_COLUMN - 32'(current_walk_q)) : 5'(FIRST_COLUMN + 32'(current_walk_q));
-    cand.row <= 6'(row_index(found_row));
+    cand.column <= CAND_COLUMN_W'(DESCENDING ? FIRST_COLUMN - 32'(current_walk_q) : FIRST_COLUMN + 32'(current_walk_q));
+    cand.row <= CAND_ROW_W'(row_index(found_row));
     cand.cells <= found_cells;
   end
 
@@ -232,7 +240,7 @@ module dpf_tf_readout
   dpf_tf_hough_count #(
       .WIDTH  (N_COLUMNS * N_PHI),
       .COUNT_W(CAND_W),
-      .TAG_W  (2)
+      .TAG_W  (STORE_BUFFER_W)
   ) u_count (
       .clk(clk),
       .rst(rst),
