@@ -16,8 +16,8 @@ module dpf_tf_fit_chi2
 
     // Stage 0
     input logic bank,
-    input logic [4:0] column,
-    input logic [5:0] row,
+    input logic [CAND_COLUMN_W-1:0] column,
+    input logic [CAND_ROW_W-1:0] row,
     input logic [N_LAYERS-1:0] pattern,
     input logic signed [FIT_W-1:0] rr[N_LAYERS],
     input logic signed [FIT_W-1:0] g[N_LAYERS],
@@ -63,7 +63,7 @@ module dpf_tf_fit_chi2
 
   logic [LAST:1] bank_q;
   logic [N_LAYERS-1:0] pattern_q[1:4];
-  logic signed [6:0] col_offset;
+  logic signed [COLUMN_OFFSET_W-1:0] col_offset;
   logic signed [PHI_FIT_W-1:0] phi_lo;
   logic signed [PHI_FIT_W-1:0] phi_hi;
 
@@ -98,14 +98,16 @@ module dpf_tf_fit_chi2
   logic dup;
 
   // Cell edges
-  assign col_offset = $signed({2'b0, column}) - 7'(HALF);
+  assign col_offset = $signed({2'b0, column}) - COLUMN_OFFSET_W'(HALF);
   assign phi_lo = $signed(PHI_FIT_W'(row) * PHI_FIT_W'(RS) - PHI_FIT_W'(PHI_HALF)) <<< 4;
   assign phi_hi = $signed((PHI_FIT_W'(row) + PHI_FIT_W'(1)) * PHI_FIT_W'(RS) - PHI_FIT_W'(PHI_HALF)) <<< 4;
 
   always_ff @(posedge clk) begin
     bank_q <= {bank_q[LAST-1:1], bank};
     pattern_q[1] <= pattern;
-    for (int k = 2; k <= 4; k++) pattern_q[k] <= pattern_q[k-1];
+    for (int k = 2; k <= 4; k++) begin
+      pattern_q[k] <= pattern_q[k-1];
+    end
   end
 
   // Products and offsets of the post-fit residuals
@@ -146,8 +148,12 @@ module dpf_tf_fit_chi2
 
   // Adder tree
   always_ff @(posedge clk) begin
-    for (int j = 0; j < 6; j++) sum6_q[j] <= CHI2_W'(term_q[2*j]) + CHI2_W'(term_q[2*j+1]);
-    for (int j = 0; j < 3; j++) sum3_q[j] <= sum6_q[2*j] + sum6_q[2*j+1];
+    for (int j = 0; j < 6; j++) begin
+      sum6_q[j] <= CHI2_W'(term_q[2*j]) + CHI2_W'(term_q[2*j+1]);
+    end
+    for (int j = 0; j < 3; j++) begin
+      sum3_q[j] <= sum6_q[2*j] + sum6_q[2*j+1];
+    end
     sum2_q[0] <= sum3_q[0] + sum3_q[1];
     sum2_q[1] <= sum3_q[2];
     chi2_q <= sum2_q[0] + sum2_q[1];
@@ -170,8 +176,12 @@ module dpf_tf_fit_chi2
 
     inside_q[3] <= x_above_lo_q && X_EDGE_W'(x_fit_q[2]) < x_hi_q && phi_inside_q;
 
-    for (int k = 3; k <= LAST; k++) z0_out_q[k] <= z0_out_q[k-1];
-    for (int k = 4; k <= LAST; k++) inside_q[k] <= inside_q[k-1];
+    for (int k = 3; k <= LAST; k++) begin
+      z0_out_q[k] <= z0_out_q[k-1];
+    end
+    for (int k = 4; k <= LAST; k++) begin
+      inside_q[k] <= inside_q[k-1];
+    end
   end
 
   // Outcome

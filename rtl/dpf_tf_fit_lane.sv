@@ -32,8 +32,8 @@ module dpf_tf_fit_lane
 
   typedef struct packed {
     logic bank;
-    logic [4:0] column;
-    logic [5:0] row;
+    logic [CAND_COLUMN_W-1:0] column;
+    logic [CAND_ROW_W-1:0] row;
     logic [N_LAYERS-1:0][HIT_W-1:0] hits;
   } context_t;
 
@@ -81,7 +81,9 @@ module dpf_tf_fit_lane
   // Stub fetch
   assign fetch.buffer = cand.store_buffer;
   always_comb begin
-    for (int l = 0; l < N_LAYERS; l++) fetch.id[l] = cand.cells[l].ids;
+    for (int l = 0; l < N_LAYERS; l++) begin
+      fetch.id[l] = cand.cells[l].ids;
+    end
   end
 
   // Strobes
@@ -100,8 +102,12 @@ module dpf_tf_fit_lane
     context_q[RESIDUAL_START].bank <= cand.bank;
     context_q[RESIDUAL_START].column <= cand.column;
     context_q[RESIDUAL_START].row <= cand.row;
-    for (int l = 0; l < N_LAYERS; l++) context_q[RESIDUAL_START].hits[l] <= cand.cells[l].hits;
-    for (int k = RESIDUAL_START + 1; k <= CHI2_START; k++) context_q[k] <= context_q[k-1];
+    for (int l = 0; l < N_LAYERS; l++) begin
+      context_q[RESIDUAL_START].hits[l] <= cand.cells[l].hits;
+    end
+    for (int k = RESIDUAL_START + 1; k <= CHI2_START; k++) begin
+      context_q[k] <= context_q[k-1];
+    end
   end
 
   always_comb begin
@@ -218,7 +224,9 @@ module dpf_tf_fit_lane
 
   always_ff @(posedge clk) begin
     result_q[WORD_READY+1] <= result;
-    for (int k = WORD_READY + 2; k <= FIT_LAT; k++) result_q[k] <= result_q[k-1];
+    for (int k = WORD_READY + 2; k <= FIT_LAT; k++) begin
+      result_q[k] <= result_q[k-1];
+    end
   end
 
   assign track.start = start_q[FIT_LAT];

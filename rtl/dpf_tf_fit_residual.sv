@@ -16,8 +16,8 @@ module dpf_tf_fit_residual
 
     // Stage 0
     input logic bank,
-    input logic [4:0] column,
-    input logic [5:0] row,
+    input logic [CAND_COLUMN_W-1:0] column,
+    input logic [CAND_ROW_W-1:0] row,
     input logic [N_LAYERS-1:0][HIT_W-1:0] hits,
     input dpf_tf_stub_t [N_LAYERS-1:0][IDS_PER_CELL-1:0] stub,
 
@@ -34,8 +34,7 @@ module dpf_tf_fit_residual
   localparam int unsigned DELTA_W = STUB_PHI_W + 2;
   localparam int unsigned PROD_G_W = 17 + D_W;
   localparam int unsigned PROD_U_W = FIT_W + 17;
-  localparam int unsigned COL_W = 7;
-  localparam int unsigned EDGE_W = COL_W + FIT_W;
+  localparam int unsigned EDGE_W = COLUMN_OFFSET_W + FIT_W;
   localparam int unsigned RES_W = EDGE_W + 1;
 
   function automatic logic signed [FIT_W-1:0] sat16(input logic signed [39:0] value);
@@ -45,13 +44,13 @@ module dpf_tf_fit_residual
   endfunction
 
   logic [3:1] bank_q;
-  logic signed [COL_W-1:0] col_term;
-  logic signed [COL_W-1:0] col_term_q[1:5];
+  logic signed [COLUMN_OFFSET_W-1:0] col_term;
+  logic signed [COLUMN_OFFSET_W-1:0] col_term_q[1:5];
   logic [N_LAYERS-1:0][HIT_W-1:0] hits_q[1:LAST];
   logic signed [DELTA_W-1:0] phi_centre;
 
   // 2c - N_QPT + 1 and the phi of the cell centre
-  assign col_term   = $signed({1'b0, column, 1'b0}) - COL_W'(N_QPT - 1);
+  assign col_term   = $signed({1'b0, column, 1'b0}) - COLUMN_OFFSET_W'(N_QPT - 1);
   assign phi_centre = $signed(DELTA_W'(row) * DELTA_W'(RS)) + $signed(DELTA_W'(RS / 2)) - $signed(DELTA_W'(PHI_HALF));
 
   // Candidate context
@@ -59,8 +58,12 @@ module dpf_tf_fit_residual
     bank_q <= {bank_q[2:1], bank};
     col_term_q[1] <= col_term;
     hits_q[1] <= hits;
-    for (int k = 2; k <= 5; k++) col_term_q[k] <= col_term_q[k-1];
-    for (int k = 2; k <= LAST; k++) hits_q[k] <= hits_q[k-1];
+    for (int k = 2; k <= 5; k++) begin
+      col_term_q[k] <= col_term_q[k-1];
+    end
+    for (int k = 2; k <= LAST; k++) begin
+      hits_q[k] <= hits_q[k-1];
+    end
   end
 
   logic signed [FIT_W-1:0] rr_stub[N_LAYERS][IDS_PER_CELL];
@@ -90,7 +93,9 @@ module dpf_tf_fit_residual
         delta_q[1] <= DELTA_W'(stub[l][i].phi) - phi_centre;
         z_q[1] <= stub[l][i].z;
         r_q[1] <= stub[l][i].r;
-        for (int k = 2; k <= 6; k++) delta_q[k] <= delta_q[k-1];
+        for (int k = 2; k <= 6; k++) begin
+          delta_q[k] <= delta_q[k-1];
+        end
         for (int k = 2; k <= LAST; k++) begin
           z_q[k] <= z_q[k-1];
           r_q[k] <= r_q[k-1];
@@ -101,7 +106,9 @@ module dpf_tf_fit_residual
       always_ff @(posedge clk) begin
         prod_g_q <= $signed({1'b0, cfg_bank[bank_q[1]].kr}) * d_q;
         g_q[3]   <= sat16(40'(prod_g_q >>> G_SHIFT));
-        for (int k = 4; k <= LAST; k++) g_q[k] <= g_q[k-1];
+        for (int k = 4; k <= LAST; k++) begin
+          g_q[k] <= g_q[k-1];
+        end
       end
 
       // Column-edge shift u

@@ -16,8 +16,8 @@ module dpf_tf_fit_solve
 
     // Stage 0
     input logic bank,
-    input logic [4:0] column,
-    input logic [5:0] row,
+    input logic [CAND_COLUMN_W-1:0] column,
+    input logic [CAND_ROW_W-1:0] row,
     input logic [N_LAYERS-1:0] pattern,
     input logic signed [FIT_W-1:0] rr[N_LAYERS],
     input logic signed [STUB_Z_W-1:0] z[N_LAYERS],
@@ -32,8 +32,7 @@ module dpf_tf_fit_solve
 );
 
   localparam int unsigned RS = 16384 / N_PHI;
-  localparam int unsigned COL_W = 7;
-  localparam int unsigned XC_W = COL_W + 17;
+  localparam int unsigned XC_W = COLUMN_OFFSET_W + 17;
   localparam int unsigned CENTRE_W = 16;
   localparam int unsigned PROD_W = 2 * FIT_W;
   localparam int unsigned SUM_W = PROD_W + 3;
@@ -49,7 +48,7 @@ module dpf_tf_fit_solve
   endfunction
 
   logic [4:0] index;
-  logic signed [COL_W-1:0] col_term;
+  logic signed [COLUMN_OFFSET_W-1:0] col_term;
   logic signed [CENTRE_W-1:0] phi_centre;
 
   logic [N_WEIGHTS-1:0][FIT_W-1:0] weight_q;
@@ -67,7 +66,7 @@ module dpf_tf_fit_solve
 
   // Weights of the pattern
   assign index = dpf_tf_pattern_index(pattern);
-  assign col_term = $signed({1'b0, column, 1'b0}) - COL_W'(N_QPT - 1);
+  assign col_term = $signed({1'b0, column, 1'b0}) - COLUMN_OFFSET_W'(N_QPT - 1);
   assign phi_centre = $signed(
       CENTRE_W'(row) * CENTRE_W'(RS)
   ) + $signed(
@@ -82,7 +81,9 @@ module dpf_tf_fit_solve
     z_q <= z;
     x_prod_q <= col_term * $signed({1'b0, cfg_bank[bank].x_step});
     phi_centre_q[1] <= phi_centre;
-    for (int k = 2; k <= 6; k++) phi_centre_q[k] <= phi_centre_q[k-1];
+    for (int k = 2; k <= 6; k++) begin
+      phi_centre_q[k] <= phi_centre_q[k-1];
+    end
   end
 
   // Products
@@ -94,13 +95,17 @@ module dpf_tf_fit_solve
       prod_q[3][l] <= $signed(weight_q[3*N_LAYERS+l]) * z_q[l];
     end
     x_centre_q[2] <= x_prod_q >>> 1;
-    for (int k = 3; k <= 6; k++) x_centre_q[k] <= x_centre_q[k-1];
+    for (int k = 3; k <= 6; k++) begin
+      x_centre_q[k] <= x_centre_q[k-1];
+    end
   end
 
   // Adder tree
   always_ff @(posedge clk) begin
     for (int s = 0; s < N_SUMS; s++) begin
-      for (int j = 0; j < 3; j++) pair_q[s][j] <= SUM_W'(prod_q[s][2*j]) + SUM_W'(prod_q[s][2*j+1]);
+      for (int j = 0; j < 3; j++) begin
+        pair_q[s][j] <= SUM_W'(prod_q[s][2*j]) + SUM_W'(prod_q[s][2*j+1]);
+      end
       part_q[s][0] <= pair_q[s][0] + pair_q[s][1];
       part_q[s][1] <= pair_q[s][2];
       total_q[s]   <= part_q[s][0] + part_q[s][1];

@@ -122,7 +122,9 @@ module dpf_tf_format
       pattern_q[k] <= pattern_q[k-1];
       charge_q[k]  <= charge_q[k-1];
     end
-    for (int k = 2; k <= 4; k++) phi_fit_q[k] <= phi_fit_q[k-1];
+    for (int k = 2; k <= 4; k++) begin
+      phi_fit_q[k] <= phi_fit_q[k-1];
+    end
   end
 
   // z0 in 0.5 mm, rounded and clamped
@@ -132,7 +134,9 @@ module dpf_tf_format
     if (z0_sum > Z0_SUM_W'(511)) z0_field_q[1] <= Z0_W'(511);
     else if (z0_sum < -Z0_SUM_W'(512)) z0_field_q[1] <= Z0_W'(-512);
     else z0_field_q[1] <= z0_sum[Z0_W-1:0];
-    for (int k = 2; k <= FIELD_STAGE; k++) z0_field_q[k] <= z0_field_q[k-1];
+    for (int k = 2; k <= FIELD_STAGE; k++) begin
+      z0_field_q[k] <= z0_field_q[k-1];
+    end
   end
 
   // The tables are read in parts of at most 256 entries, because synthesis turns each into a ROM and stops on a
@@ -185,7 +189,9 @@ module dpf_tf_format
     recip_q <= recip_part[recip_index_q[7]];
     if (zero_q[4] || recip_shifted > RECIP_W'(16'hffff)) pt_q[5] <= 16'hffff;
     else pt_q[5] <= recip_shifted[PT_W-1:0];
-    for (int k = 6; k <= FIELD_STAGE; k++) pt_q[k] <= pt_q[k-1];
+    for (int k = 6; k <= FIELD_STAGE; k++) begin
+      pt_q[k] <= pt_q[k-1];
+    end
   end
 
   // eta from |t| clamped to 32767
@@ -202,7 +208,9 @@ module dpf_tf_format
 
     eta_mag_q <= eta_high_q ? asinh_hi_part[eta_index_q[9:8]] : asinh_lo_part[eta_index_q[9:8]];
     eta_q[4] <= t_neg_q[3] ? -ETA_W'(eta_mag_q) : ETA_W'(eta_mag_q);
-    for (int k = 5; k <= FIELD_STAGE; k++) eta_q[k] <= eta_q[k-1];
+    for (int k = 5; k <= FIELD_STAGE; k++) begin
+      eta_q[k] <= eta_q[k-1];
+    end
   end
 
   // Global phi. The product krt x_fit is split at bit 12 of x_fit to keep each multiply near 16 x 16, and only
@@ -232,7 +240,9 @@ module dpf_tf_format
 
   always_ff @(posedge clk) begin
     fields_q[FIELD_STAGE+1] <= fields;
-    for (int k = FIELD_STAGE + 2; k <= QC_STAGE; k++) fields_q[k] <= fields_q[k-1];
+    for (int k = FIELD_STAGE + 2; k <= QC_STAGE; k++) begin
+      fields_q[k] <= fields_q[k-1];
+    end
   end
 
   // Word
