@@ -10,9 +10,10 @@ Top-level testbench
 -------------------
 
 ``dv/tf/tb`` is a module-based testbench around ``dpf_tf_top``. A player drives the resets, the timing markers, the
-six stub links and the APB master from ``NAME.stim``. We reuse Dahlia-PF's file parsing package, reset control and
-timing source as they are, and the track finder has its own link player (six links) and APB master (13-bit
-addresses, with the access phase in the cycle of the stimulus line).
+six stub links and the APB master from ``NAME.stim``. The player, its link and APB models, the clock and the irq
+expectation are shared with Dahlia-PF's testbench in ``dv/tb``. Parameters set the link count (six), the address
+width (13 bits) and the APB line offset, because the track finder's lines give the access phase and Dahlia-PF's the
+setup phase.
 
 The scoreboard reads ``NAME.exp`` and compares in every cycle from the first one after the opening reset to the end
 of the run:

@@ -12,8 +12,9 @@ region, or one counted cause) and stops with an error when any object has none o
 Top-level testbench
 -------------------
 
-``dv/tb`` is a module-based testbench. Bus-functional models drive the five links, the timing markers and the APB
-master from a stimulus file, and the output monitor collects frames. For every frame the scoreboard checks:
+``dv/tb`` is a module-based testbench. A player drives the five links, the timing markers and the APB master from a
+stimulus file through bus-functional models that the track finder's testbench shares, and the output monitor
+collects frames. For every frame the scoreboard checks:
 
 * all 66 words against the model;
 * that the last word arrives exactly ``OUT_OFFSET`` cycles after the event's deadline;
