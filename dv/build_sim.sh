@@ -28,18 +28,18 @@ verilator --cc --exe --main --timing --assert -O2 \
 # short, so the slower simulation costs less than the build would
 make_args=(-C "$dir/obj" -f "V$top.mk" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 if ! make -q "${make_args[@]}" >/dev/null 2>&1; then
-  # A precompiled header emptied below must be made again before anything is compiled against it
-  find "$dir/obj" -maxdepth 1 -name '*.gch' -size 0 -delete
+  # Files emptied below must be made again before anything is compiled or linked against them
+  find "$dir/obj" -maxdepth 1 \( -name '*.gch' -o -name '*.o' -o -name '*.a' \) -size 0 -delete
   make "${make_args[@]}" -j "${BUILD_JOBS:-$(nproc)}" >>"$dir/build.log" 2>&1 || failed
 fi
 
-# The two precompiled headers are nine tenths of a build folder (about 150 MB of 155 MB for a small
-# testbench). They are emptied once the binary is linked, with their times kept, so that make still
-# finds an unchanged build up to date.
-for header in "$dir"/obj/*.gch; do
-  [ -s "$header" ] || continue
-  touch -r "$header" "$header.time"
-  : >"$header"
-  touch -r "$header.time" "$header"
-  rm -f "$header.time"
+# The precompiled headers, objects and archive are most of a build folder (150 MB of 155 MB for a small
+# testbench, 230 MB of 280 MB for a top level). They are emptied once the binary is linked, with their
+# times kept, so that make still finds an unchanged build up to date.
+for file in "$dir"/obj/*.gch "$dir"/obj/*.o "$dir"/obj/*.a; do
+  [ -s "$file" ] || continue
+  touch -r "$file" "$file.time"
+  : >"$file"
+  touch -r "$file.time" "$file"
+  rm -f "$file.time"
 done
