@@ -25,10 +25,9 @@ tables:
 lint:
 	scripts/lint.sh $(BUILD)/results/lint $(BUILDS) $(TF_BUILDS)
 
-# The track finder's stub store reads unroll past slang's default limit of 4,000 loop iterations
 elab:
 	scripts/elab.sh $(BUILD)/elab
-	ELAB_SLANG_OPTIONS="--unroll-limit 65536" scripts/elab.sh $(BUILD)/elab_tf dpf_tf_top rtl/dpf_tf.f
+	scripts/elab.sh $(BUILD)/elab_tf dpf_tf_top rtl/dpf_tf.f
 
 regs:
 	dv/tests/regs/run.sh

@@ -35,8 +35,8 @@ names are top-level scenarios of ``dv/tf/model/tf_gen.py`` run by ``make test``.
      - An output FIFO of 85 words overflows at full occupancy, because an event's 64 tracks and the first tracks of
        the next event are both held while the frame is sent.
      - high
-     - 128 entries. The peak is 198 - R0 - FIT_LAT words (69 in this design) and a bound checker asserts that the
-       FIFO never overflows.
+     - 128 entries. The peak is 196 - R0 - FIT_LAT entries (67 in this design), counted by the write and read
+       enables, and a bound checker asserts that bound.
      - ``full_tracks`` (64 kept tracks per lane in every event, back to back)
    * - T4
      - Lane 0 walked from -x_max towards 0, so a negative jet with 70 candidates truncated a high-pT track next to

@@ -9,7 +9,6 @@ shift $(($# > 2 ? 2 : $#))
 log=$out/elab.log
 mkdir -p "$out"
 files=$(scripts/filelist.sh "$@" | tr '\n' ' ')
-options=${ELAB_SLANG_OPTIONS:-}
 
 # A design that check cannot handle in 12 GB fails here rather than push the shared machine into swap
 ulimit -v "${ELAB_MEMORY_KB:-12582912}"
@@ -20,7 +19,7 @@ ulimit -v "${ELAB_MEMORY_KB:-12582912}"
 # reads and multiplexers of the lane buffers. Neither step adds or removes a connection between two bits.
 # Dead logic is kept, so check also sees problems that an optimizing flow would remove.
 if ! yosys -l "$log" -q -p "
-  read_slang --no-implicit-memories $options --top $top $files;
+  read_slang --no-implicit-memories --top $top $files;
   hierarchy -check -top $top;
   proc -noopt;
   flatten;
