@@ -7,15 +7,15 @@ module dpf_tf_stub_store_flat
     input logic clk,
 
     input logic [N_LAYERS-1:0] write_valid,
-    input logic [1:0] write_buffer,
+    input logic [STORE_BUFFER_W-1:0] write_buffer,
     input logic [STUB_ID_W-1:0] write_id,
     input dpf_tf_stub_t [N_LAYERS-1:0] write_stub,
 
-    input logic [1:0] fetch0_buffer,
+    input logic [STORE_BUFFER_W-1:0] fetch0_buffer,
     input logic [N_LAYERS-1:0][IDS_PER_CELL-1:0][STUB_ID_W-1:0] fetch0_id,
     output dpf_tf_stub_t [N_LAYERS-1:0][IDS_PER_CELL-1:0] fetch0_stub,
 
-    input logic [1:0] fetch1_buffer,
+    input logic [STORE_BUFFER_W-1:0] fetch1_buffer,
     input logic [N_LAYERS-1:0][IDS_PER_CELL-1:0][STUB_ID_W-1:0] fetch1_id,
     output dpf_tf_stub_t [N_LAYERS-1:0][IDS_PER_CELL-1:0] fetch1_stub
 );
