@@ -48,11 +48,11 @@ unit_puppi_sum = dpf_puppi_sum N 24 ACC_W 54
 unit_puppi_weight = dpf_puppi_weight ACC_W 54
 unit_linker_resolve = dpf_linker_resolve N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
 
-# The weight table, the output frame and the register file's shadow bank take about 2,400, 4,500 and 8,300 pins,
-# which at 50% utilization is more than the die edge takes
+# The weight table, the output frame and the register file's shadow bank take about 2,400, 4,500 and 8,600 pins,
+# which at 50% utilization is more than the die edge takes. The register file needs a perimeter of 822 um.
 utilization_puppi_weight = 25
 utilization_output = 25
-utilization_apb_regs = 25
+utilization_apb_regs = 12
 
 # Units with interface ports
 # These are laid out through a flat-ported wrapper under syn/wrap, named by wrap_<unit> and read after the RTL
