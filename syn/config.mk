@@ -90,6 +90,8 @@ wrap_tf_stub_store = syn/wrap/dpf_tf_stub_store_flat.sv
 unit_tf_output = dpf_tf_output_flat
 list_tf_output = rtl/dpf_tf.f
 wrap_tf_output = syn/wrap/dpf_tf_output_flat.sv
+# The output FIFO becomes the platform's 128 x 64 register file, which the flow would refuse as an 8,192-bit memory
+macros_tf_output = fakeregfile_128x64
 unit_tf_status = dpf_tf_status_flat
 list_tf_status = rtl/dpf_tf.f
 wrap_tf_status = syn/wrap/dpf_tf_status_flat.sv
@@ -111,5 +113,10 @@ ifneq ($(UNIT),)
   # A unit with many ports and few cells needs a larger die to place its pins
   ifneq ($(utilization_$(UNIT)),)
     export CORE_UTILIZATION = $(utilization_$(UNIT))
+  endif
+  ifneq ($(macros_$(UNIT)),)
+    export SYNTH_SLANG_ARGS = -D DPF_ASAP7_MACROS
+    export ADDITIONAL_LEFS = $(foreach macro,$(macros_$(UNIT)),$(PLATFORM_DIR)/lef/$(macro).lef)
+    export ADDITIONAL_LIBS = $(foreach macro,$(macros_$(UNIT)),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
   endif
 endif
