@@ -184,7 +184,7 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | lint | clean | Verilator `-Wall` and slang clean on six builds | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | passes for `dpf_tf_top` at the default build | `make elab` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, run by `make formal`; M29 by eqy on the formatter, run by hand in 200 s), 2 waived with their reasons (M07, M28) | `make mutants` |
-| synthesis at 440 MHz | no negative slack at the slow corner | units alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; Hough column 33,154 cells (5,537 flops), 664.1 ps; Hough edge unit 5,815 cells, 175.7 ps; readout lane 11,258 cells, 1,051.0 ps; candidate counter 2,103 cells, 1,218.1 ps | `make synth UNIT=tf_fit_lane` and likewise `tf_hough_column`, `tf_hough_stub`, `tf_readout`, `tf_hough_count` |
+| synthesis at 440 MHz | no negative slack at the slow corner | every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration 230,811 cells (29,408 flops), 63.2 ps; Hough column 33,154 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
 
 ## Known issues
 
@@ -262,10 +262,17 @@ Track finder:
 - `dpf_tf_top` was not synthesized whole. The flow's first synthesis step ran out of memory twice (15.9 GB when it
   was stopped, then 10.5 GB against a 12 GB limit) on an earlier version whose Hough cells and stub store were
   unpacked arrays, which the flow takes for memories (the Hough column alone was refused as a 5,376-bit memory). Both
-  are packed now, and the whole block was not tried again. The stub store, the output lanes, the status unit and the
-  configuration are not synthesized. The hold report before placement shows flop-driven outputs 23 ps short of the
-  SDC's output hold (Hough edge unit), as in Dahlia-PF's full-design run. No track finder unit has been through the
-  layout's hold repair.
+  are packed now, and the whole block was not tried again, so paths between units (for example from the front's
+  read buffer selects through the Hough columns into the readout lanes) are not timed. Every unit has been
+  synthesized on its own. The configuration meets 440 MHz by only 63.2 ps on its APB read path, from `paddr` through
+  the live-bank read of the commit engine to `prdata`, port to port, and wiring after placement may use that up. The
+  output lane is synthesized with its FIFO as the platform's 128 x 64 register file, whose single Liberty file
+  serves both corners, so the timing at the RAM is not corner-accurate. The hold report before placement shows
+  flop-driven outputs 23 ps short of the SDC's output hold in every unit, as in Dahlia-PF's full-design run. No
+  track finder unit has been through the layout's hold repair.
+- The front keeps one read buffer select per Hough column to split the fan-out, and no keep attribute stops
+  synthesis from merging the identical flops back into one. Whether they stay apart has not been checked, because
+  the front is not synthesized as a whole.
 - No unit of the track finder is laid out yet, so the design review's layout run for finding T5 is open. Its coverage,
   proofs and gate-level checks are not set up yet.
 - The output links and `status_valid` go low in the first cycle of a core reset, as the specification asks, so they
