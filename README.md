@@ -146,16 +146,16 @@ says otherwise.
 | event rate at full occupancy | one event per 66 cycles | 57 events of 64 objects on all five links, frames exactly 66 cycles apart | `make test` (`full_occupancy`) |
 | latency from the deadline to the last output word | identical for every event | 245 cycles on every event of every scenario at six regions (234 at five and nine regions, 223 at four, seven and eight) | `make test` |
 | latency from the last input word to the last output word | at most 360 cycles | at most 323 cycles over all top-level tests | `make test` |
-| events mixing two configurations | zero across 200 random commits | zero: all 3,352 frames of `commits` matched the model of the epoch in their trailer | `make test` (`commits`) |
+| events mixing two configurations | zero across 200 random commits | zero: all 2,404 frames of `commits` (200 commits) matched the model of the epoch in their trailer | `make test` (`commits`) |
 | neutral weights within 1/64 of the NumPy float model | 99% | 99.88% of 22,479 neutrals (99.72% of the 9,978 with charged neighbours in the cone), worst error 0.0275 | `make weight` |
 | object balance | exact on every event | exact on every frame of every scenario, and checked by object identity in the model | `make test` |
 | boundary particles | output as inside one region | five particle kinds across every phi boundary, the phi wrap and an eta boundary, both ways round, on 8 builds | `make test` (`boundary_scan`) |
-| top-level tests | all pass | 72 of 72 over 8 builds (4 to 9 regions, 16 to 32 tracks), with `irq` checked in every cycle (949,097 cycles) and every IRQ_STATUS read exactly, and 8 of 8 unit testbench runs | `make test` |
+| top-level tests | all pass | 73 of 73 over 8 builds (4 to 9 regions, 16 to 32 tracks), with `irq` checked in every cycle (803,040 cycles) and every APB read exactly, and 8 of 8 unit testbench runs | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
-| line and branch coverage | 90% | 99.5% (lines 426 of 426, branches 483 of 488), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
+| line and branch coverage | 90% | 99.6% (lines 426 of 426, branches 484 of 488), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
 | formal proofs | every job proved | 6 of 6 jobs pass, among them the track finder's M08 mutant miter (k-induction depth 3); Dahlia-PF's 5: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
-| CI run time | 10 min for lint, test and elab, 30 min in all | both blocks together: lint, test and elab 20.8 min (1,245 s, of which `make test` 1,182 s), all checks 40.2 min (2,412 s), on a clean clone with an empty HOME on the otherwise idle 8-core machine; both aims are missed | `.ci/run` |
+| CI run time | 10 min for lint, test and elab, 30 min in all | both blocks together, on a clean clone with an empty HOME: lint, test and elab 29.0 min (1,739 s, of which `make test` 1,627 s), all checks 46.2 min (2,771 s), with up to four layout runs sharing the 8-core machine; the build folder peaked at 2.5 GB. The last run on an idle machine, one RTL revision earlier, took 20.8 and 40.2 min. Both aims are missed | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | on the RTL before the shared units were made generic: full default build 1,499,733 cells, 182,252 flops, 195,494 um^2, worst setup slack 46.6 ps at WC before placement (APB read path from `paddr` to `prdata`, through both port budgets), no failing endpoint; units alone: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827, all met | `make synth`, `make synth UNIT=...` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the RTL before the shared units were made generic: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in the 4,164 cycles then checked, outside three cycles of a set), in 1,810 s; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 669 s | `make gl` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | nine units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC; the other units are not laid out (see known issues) | `make pnr` |
@@ -173,14 +173,14 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | --- | --- | --- | --- |
 | event rate at full occupancy | one event per 66 cycles with 64 stubs on every link | 24 back-to-back events of 64 stubs on all six links (`full_occupancy`), and 37 back-to-back events with 64 kept tracks per lane, 2,819 tracks (`full_tracks`) | `make test` |
 | output header cycle | S + 199 for every event, also across commits | S + 199 on every event of every scenario, on all six builds | `make test` |
-| latency from the last input word to the last output word | at most 300 cycles | at most 206 cycles (at least 135) over 3,892 events of all top-level scenarios | `make test` |
+| latency from the last input word to the last output word | at most 300 cycles | at most 206 cycles (at least 135) over 4,183 events of all top-level scenarios | `make test` |
 | fit accuracy against the NumPy float fit | 99% of output tracks with pT within the larger of 1% and one count, eta, phi and z0 within one count | 100% of 3,806 tracks from 600 generated events with hard tracks, pile-up and noise; the worst track is one count off in a field | `make test` (`tf_accuracy`) |
 | efficiency for single tracks (pT above 3 GeV, \|z0\| below 150 mm, six layers, software default configuration) | at least 95% | 99.0% of 10,000 tracks (the misses were fits that left their cell and were dropped as duplicates) | `make test` (`tf_accuracy`) |
 | single tracks output twice | at most 5% | 0.05% of the same 10,000 tracks | `make test` (`tf_accuracy`) |
 | events mixing two configurations | zero across 200 random commits | zero: 2,432 events in eight runs of 25 commits, each commit changing `sector_phi` and `chi2_cut` and about one in ten with a bad CRC, every event equal to the model of its own epoch | `make test` (`commits_a` to `commits_h`) |
 | candidate balance | exact on every event | exact on every event status of every scenario, against the model and summed by the testbench, and asserted in the design | `make test` |
 | chain with Dahlia-PF | Dahlia-PF takes every track frame with no link flag and counts every track | 48 Dahlia-PF frames with 1,067 tracks, up to 64 on each link, every frame equal to Dahlia-PF's model of the track finder's predicted frames, no flag, balance exact | `make test` (`tf_chain`) |
-| top-level and unit tests | all pass | 55 scenarios over six builds (`N_QPT` 8 and 32, `N_PHI` 16 and 64, `N_STUBS` 16 beside the default), the chain test, unit benches of the front (15,486 checks at the default build) and of the fit lane (2,205 checks) at two builds each, model self-tests and accuracy: 67 of 67 jobs | `make test` |
+| top-level and unit tests | all pass | 56 scenarios over six builds (`N_QPT` 8 and 32, `N_PHI` 16 and 64, `N_STUBS` 16 beside the default), the chain test, unit benches of the front (15,486 checks at the default build) and of the fit lane (2,205 checks) at two builds each, model self-tests and accuracy: 69 of 69 jobs | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on six builds | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | passes for `dpf_tf_top` at the default build | `make elab` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, run by `make formal`; M29 by eqy on the formatter, run by hand in 200 s), 2 waived with their reasons (M07, M28) | `make mutants` |
@@ -240,9 +240,9 @@ Dahlia-PF:
   seeds 1 and 2). The full `make gl` has not been rerun since the probe was added, and its netlist predates the
   pile-up sum change and the generic shared units.
 - `.ci/run` misses both of its time aims. With both blocks, lint, test and elab took 20.8 minutes (aim 10) and all
-  checks 40.2 minutes (aim 30) on a clean clone with an empty HOME on the otherwise idle machine. In that run every
-  check passed except `make coverage`, whose exclusion list still named the lines that the generic units had moved;
-  the list was corrected and the report, rerun on the same coverage data, passes. The test stage is bound by its
+  checks 40.2 minutes (aim 30) on a clean clone with an empty HOME on the otherwise idle machine, one RTL revision
+  before the current one. The current RTL passed every check of `.ci/run` in 29.0 and 46.2 minutes while layout
+  runs shared the machine. The test stage is bound by its
   Verilator builds: 8 Dahlia-PF top-level builds, 8 Dahlia-PF unit benches, 6 track finder builds, 4 track finder
   unit benches and the chain build, 1.5 to 4.5 minutes each on 7 job slots. Dahlia-PF alone took 10.7 minutes for
   lint, test and elab.
