@@ -184,7 +184,7 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | lint | clean | Verilator `-Wall` and slang clean on six builds | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | passes for `dpf_tf_top` at the default build | `make elab` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, run by `make formal`; M29 by eqy on the formatter, run by hand in 200 s), 2 waived with their reasons (M07, M28) | `make mutants` |
-| synthesis at 440 MHz | no negative slack at the slow corner | every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration 230,811 cells (29,408 flops), 63.2 ps; Hough column 33,154 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
+| synthesis at 440 MHz | no negative slack at the slow corner | every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration 230,811 cells (29,408 flops), 63.2 ps; Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
 
 ## Known issues
 
