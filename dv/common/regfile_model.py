@@ -63,3 +63,35 @@ def count_first(count_from, cycle):
 def count_sorted(cycles, first, cycle):
     """Increments made at the end of the sorted cycles from first to the cycle before cycle."""
     return min(bisect.bisect_left(cycles, cycle) - bisect.bisect_left(cycles, first), 0xFFFFFFFF)
+
+
+class CommitSteps:
+    """End-of-cycle steps of a pending commit, for a model that keeps the commit, banks and epoch by these names."""
+
+    def _commit_cycle(self, cycle):
+        commit = self.commit
+        if commit is None:
+            return
+        if cycle == commit.copy_end:
+            self.last_crc = commit.crc
+        if cycle >= commit.copy_end and boundary_next(cycle, self.lock_cycle, self.build.orbit_cycles):
+            self._decide(cycle)
+
+    def _decide(self, cycle):
+        """Apply or reject at the end of cycle, the cycle before the orbit boundary."""
+        commit = self.commit
+        commit.boundary = cycle + 1
+        self.decisions.append((cycle, commit.good))
+        inactive = 1 - self.active
+        self.live[inactive] = commit.words
+        if commit.good:
+            self.active = inactive
+            self.epoch = (self.epoch + 1) & 0xFF
+            self.rejected_bit = 0
+        else:
+            self.rejected_bit = 1
+        self._decided(commit.good)
+        self.commit = None
+
+    def _decided(self, good):
+        """Called at the decision, for a block whose interrupt bits are set there."""

@@ -829,7 +829,7 @@ class Stimulus(stimulus.Stimulus):
                 "P OUT_OFFSET %d" % b.out_offset]
 
 
-class Model:
+class Model(regs.CommitSteps):
     """Replays a stimulus and produces the expected frames and APB results."""
 
     def __init__(self, stim):
@@ -980,30 +980,6 @@ class Model:
         self.current = event
 
     # commits
-
-    def _commit_cycle(self, cycle):
-        commit = self.commit
-        if commit is None:
-            return
-        if cycle == commit.copy_end:
-            self.last_crc = commit.crc
-        if cycle >= commit.copy_end and regs.boundary_next(cycle, self.lock_cycle, self.build.orbit_cycles):
-            self._decide(cycle)
-
-    def _decide(self, cycle):
-        """Apply or reject at the end of cycle, the cycle before the orbit boundary."""
-        commit = self.commit
-        commit.boundary = cycle + 1
-        self.decisions.append((cycle, commit.good))
-        inactive = 1 - self.active
-        self.live[inactive] = commit.words
-        if commit.good:
-            self.active = inactive
-            self.epoch = (self.epoch + 1) & 0xFF
-            self.rejected_bit = 0
-        else:
-            self.rejected_bit = 1
-        self.commit = None
 
     def _drain_end(self, access):
         """An event of the inactive bank is in flight from the cycle after its slot start to its last word."""

@@ -660,7 +660,7 @@ class Frame:
         self.deadline = event.start + DEADLINE
 
 
-class Model:
+class Model(regs.CommitSteps):
     """Replays a stimulus cycle by cycle and gives the expected lines and APB results."""
 
     def __init__(self, stim):
@@ -804,32 +804,8 @@ class Model:
         self.events.append(event)
         self.current = event
 
-    def _commit_cycle(self, cycle):
-        """End of cycle for a pending commit: LAST_CRC after the last copied word, then the decision."""
-        commit = self.commit
-        if commit is None:
-            return
-        if cycle == commit.copy_end:
-            self.last_crc = commit.crc
-        if cycle >= commit.copy_end and regs.boundary_next(cycle, self.lock_cycle, self.build.orbit_cycles):
-            self._decide(cycle)
-
-    def _decide(self, cycle):
-        """Apply or reject decision at the end of cycle, the cycle before the orbit boundary."""
-        commit = self.commit
-        commit.boundary = cycle + 1
-        self.decisions.append((cycle, commit.good))
-        inactive = 1 - self.active
-        self.live[inactive] = commit.words
-        if commit.good:
-            self.active = inactive
-            self.epoch = (self.epoch + 1) & 0xFF
-            self.rejected_bit = 0
-            self.irq_set |= IRQ_APPLIED
-        else:
-            self.rejected_bit = 1
-            self.irq_set |= IRQ_REJECTED
-        self.commit = None
+    def _decided(self, good):
+        self.irq_set |= IRQ_APPLIED if good else IRQ_REJECTED
 
     def _drain_end(self, access):
         """First cycle after access in which no event of the inactive bank is in flight. An event counts from
