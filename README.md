@@ -220,6 +220,7 @@ Dahlia-PF:
   | pile-up term | 2,411 | 918.7 | 19.5 | 1284.9 | 36.8 | 25.0 | 1.57 |
   | pile-up sum | 10,183 | 973.1 | 24.9 | 1314.9 | 26.6 | 48.5 | 4.20 |
   | pile-up weight | 9,430 | 382.9 | 19.0 | 1036.6 | 29.9 | 57.1 | 3.90 |
+  | region route | 15,480 | 480.9 | 23.2 | 1055.6 | 47.8 | 117.2 | 5.40 |
 
   The pile-up weight unit and the output formatter have about 2,400 and 4,500 ports, more than the die edge takes at
   50% utilization, so they are laid out at 25%. The first layout of the pile-up sum missed hold: its first adder
@@ -227,8 +228,20 @@ Dahlia-PF:
   3,236 flops, 798 paths from the ports missed hold by up to 89.1 ps, and the flow's hold repair stopped at its buffer
   limit with -29.4 ps left. The sum now adds both halves in the first stage and the low carry in the second, with the
   same latency and results, which leaves 2,615 flops and puts an adder on every input path, and the second layout
-  passes. The output formatter (23,776 cells), vertex (28,021), region route (15,480), event builder (33,292) and APB
-  register file (38,033) are not laid out, for lack of time; their wrappers and `syn/config.mk` entries are in place.
+  passes. The output formatter (23,776 cells) misses hold: it registers the 4,096-bit sorted list straight from
+  its ports, so 4,377 paths are a bare wire from a port into a flop, and after the clock tree they missed hold by up
+  to 154.3 ps at BC. The flow's hold repair stopped at its buffer limit after 5,796 buffers with -117.5 ps left,
+  because a buffer adds only a few picoseconds at the fast corner. We did not make a second attempt. The only levers
+  left are the SDC's input hold budget, which is part of the target, or delay cells on every input of a unit whose
+  job is to register them, and inside the block the sorter's output flops drive these inputs on the same clock
+  tree. `make pnr PNR_UNITS=output` repeats the run. The APB register file (38,033 cells) has 8,564 pins, because
+  its shadow bank is an output, and its first run stopped at pin placement (a perimeter of 822 um was needed at 25%
+  utilization). At 12% it missed setup on the read path from `paddr` to `prdata` after the clock tree, by 242.4 ps
+  after repair, because the die needed for the pins spreads the 256 words of the shadow bank over 150 um and more,
+  and it also showed 2,474 hold violations from its ports (-342.7 ps, on flops loaded straight from the counter
+  increment and interrupt inputs). We stopped that run during its hold repair, before routing, to leave memory to
+  the two routes still running. The read path is the one that is also the worst in the full-design synthesis
+  (46.6 ps before placement). After two attempts the unit is listed with these figures.
   The linker's resolve stage (98,800 cells), the commit engine (76,589), the sorter's merge (112,161) and ranking
   (258,264) stages and the lanes are above 40,000 cells, and the sorter has no smaller stage that stands alone as a
   module.
