@@ -66,7 +66,7 @@ synth:
 	UNIT=$(UNIT) syn/run_synth.sh $(BUILD)/synth
 
 # Units laid out by make pnr, one at a time (names from syn/config.mk)
-PNR_UNITS ?= crc32 deskew_fifo region_sorter timing link_rx linker_dist puppi_term puppi_sum puppi_weight
+PNR_UNITS ?= crc32 deskew_fifo region_sorter region_route vertex timing link_rx linker_dist puppi_term puppi_sum puppi_weight
 
 pnr:
 	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)

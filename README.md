@@ -158,7 +158,7 @@ says otherwise.
 | CI run time | 10 min for lint, test and elab, 30 min in all | both blocks together, on a clean clone with an empty HOME: lint, test and elab 29.0 min (1,739 s, of which `make test` 1,627 s), all checks 46.2 min (2,771 s), with up to four layout runs sharing the 8-core machine; the build folder peaked at 2.5 GB. The last run on an idle machine, one RTL revision earlier, took 20.8 and 40.2 min. Both aims are missed | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | on the RTL before the shared units were made generic: full default build 1,499,733 cells, 182,252 flops, 195,494 um^2, worst setup slack 46.6 ps at WC before placement (APB read path from `paddr` to `prdata`, through both port budgets), no failing endpoint; units alone: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827, all met | `make synth`, `make synth UNIT=...` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the RTL before the shared units were made generic: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in the 4,164 cycles then checked, outside three cycles of a set), in 1,810 s; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 669 s | `make gl` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | ten units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. Missed: the output formatter (hold, -117.5 ps after repair) and the APB register file (setup on its read path, -242.4 ps after the clock tree); the other units are not laid out (see known issues) | `make pnr` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | eleven units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. Missed: the output formatter (hold, -117.5 ps after repair) and the APB register file (setup on its read path, -242.4 ps after the clock tree); the other units are not laid out (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
@@ -221,6 +221,7 @@ Dahlia-PF:
   | pile-up sum | 10,183 | 973.1 | 24.9 | 1314.9 | 26.6 | 48.5 | 4.20 |
   | pile-up weight | 9,430 | 382.9 | 19.0 | 1036.6 | 29.9 | 57.1 | 3.90 |
   | region route | 15,480 | 480.9 | 23.2 | 1055.6 | 47.8 | 117.2 | 5.40 |
+  | vertex | 28,021 | 724.0 | 47.3 | 1237.7 | 28.7 | 129.2 | 7.62 |
 
   The pile-up weight unit and the output formatter have about 2,400 and 4,500 ports, more than the die edge takes at
   50% utilization, so they are laid out at 25%. The first layout of the pile-up sum missed hold: its first adder
