@@ -243,9 +243,9 @@ Dahlia-PF:
   increment and interrupt inputs). We stopped that run during its hold repair, before routing, to leave memory to
   the two routes still running. The read path is the one that is also the worst in the full-design synthesis
   (46.6 ps before placement). After two attempts the unit is listed with these figures. The event builder (33,292
-  cells) has been through placement and the clock tree, and its detailed route was at 447 violations after four
-  iterations, more than two and a half hours into the run, when this list was written; it has no figures yet and
-  is not counted as laid out.
+  cells) went through placement and the clock tree, and its detailed route was at 447 violations after four
+  iterations, more than two and a half hours into the run, when we stopped it for time. It has no figures and is
+  not counted as laid out.
   The linker's resolve stage (98,800 cells), the commit engine (76,589), the sorter's merge (112,161) and ranking
   (258,264) stages and the lanes are above 40,000 cells, and the sorter has no smaller stage that stands alone as a
   module.
