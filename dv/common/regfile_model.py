@@ -1,6 +1,8 @@
-"""Commit engine and register timing shared by the reference models of both blocks."""
+"""Timing lock, commit engine and register timing shared by the reference models of both blocks."""
 
 import bisect
+
+from stimulus import BX_CYCLES
 
 # STATUS bit 1 reads as set from this cycle of the slot that learns the event ID
 LEARN_SHOWN = 19
@@ -63,6 +65,25 @@ def count_first(count_from, cycle):
 def count_sorted(cycles, first, cycle):
     """Increments made at the end of the sorted cycles from first to the cycle before cycle."""
     return min(bisect.bisect_left(cycles, cycle) - bisect.bisect_left(cycles, first), 0xFFFFFFFF)
+
+
+class TimingSteps:
+    """Lock and marker check of the timing unit, for a model that keeps locked, lock_cycle and marker_errors."""
+
+    def _timing_cycle(self, cycle, bx_marker, orbit_marker):
+        """(offset from the locking cycle, bunch crossing) of cycle, or None while unlocked and in the locking
+        cycle. A marker that differs from the locked counters is a marker error."""
+        if not self.locked:
+            if orbit_marker:
+                self.locked = True
+                self.lock_cycle = cycle
+            return None
+        offset = cycle - self.lock_cycle
+        phase = offset % BX_CYCLES
+        bx = (offset // BX_CYCLES) % self.build.orbit_bx
+        if bx_marker != int(phase == 0) or orbit_marker != int(phase == 0 and bx == 0):
+            self.marker_errors.append(cycle)
+        return offset, bx
 
 
 class CommitSteps:

@@ -18,7 +18,7 @@ import regfile_model as regs  # noqa: E402
 import stimulus  # noqa: E402
 
 # Schedule
-BX_CYCLES = 11
+BX_CYCLES = stimulus.BX_CYCLES
 SLOT_BX = 6
 SLOT_CYCLES = 66
 LINK_WINDOW = 16
@@ -829,7 +829,7 @@ class Stimulus(stimulus.Stimulus):
                 "P OUT_OFFSET %d" % b.out_offset]
 
 
-class Model(regs.CommitSteps):
+class Model(regs.TimingSteps, regs.CommitSteps):
     """Replays a stimulus and produces the expected frames and APB results."""
 
     def __init__(self, stim):
@@ -946,19 +946,10 @@ class Model(regs.CommitSteps):
 
     def _core_cycle(self, cycle):
         stim = self.stim
-        build = self.build
-        bx_marker, orbit_marker = stim.markers(cycle)
-        if not self.locked:
-            if orbit_marker:
-                self.locked = True
-                self.lock_cycle = cycle
+        timing = self._timing_cycle(cycle, *stim.markers(cycle))
+        if timing is None:
             return
-        offset = cycle - self.lock_cycle
-        if offset > 0:
-            phase = offset % BX_CYCLES
-            bx = (offset // BX_CYCLES) % build.orbit_bx
-            if bx_marker != int(phase == 0) or orbit_marker != int(phase == 0 and bx == 0):
-                self.marker_errors.append(cycle)
+        offset, _ = timing
         if offset % SLOT_CYCLES == 0 and offset >= SLOT_CYCLES:
             self._slot_start(cycle)
         if self.current is not None and cycle == self.current.start + LINK_WINDOW:

@@ -25,7 +25,7 @@ TRACK_TYPE = 1
 CHI2_TERM_MAX = (1 << 20) - 1
 
 # Schedule, cycles from the slot start S
-BX_CYCLES = 11
+BX_CYCLES = stimulus.BX_CYCLES
 SLOT_BX = 6
 SLOT_CYCLES = 66
 LINK_WINDOW = 16
@@ -660,7 +660,7 @@ class Frame:
         self.deadline = event.start + DEADLINE
 
 
-class Model(regs.CommitSteps):
+class Model(regs.TimingSteps, regs.CommitSteps):
     """Replays a stimulus cycle by cycle and gives the expected lines and APB results."""
 
     def __init__(self, stim):
@@ -773,18 +773,10 @@ class Model(regs.CommitSteps):
 
     def _core_cycle(self, cycle):
         stim = self.stim
-        build = self.build
-        bx_marker, orbit_marker = stim.markers(cycle)
-        if not self.locked:
-            if orbit_marker:
-                self.locked = True
-                self.lock_cycle = cycle
+        timing = self._timing_cycle(cycle, *stim.markers(cycle))
+        if timing is None:
             return
-        offset = cycle - self.lock_cycle
-        phase = offset % BX_CYCLES
-        bx = (offset // BX_CYCLES) % build.orbit_bx
-        if bx_marker != int(phase == 0) or orbit_marker != int(phase == 0 and bx == 0):
-            self.marker_errors.append(cycle)
+        offset, bx = timing
         if offset % SLOT_CYCLES == 0 and offset >= SLOT_CYCLES:
             self._slot_start(cycle, bx)
         if self.current is not None and cycle == self.current.start + LINK_WINDOW:
