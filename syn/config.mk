@@ -54,6 +54,10 @@ utilization_puppi_weight = 25
 utilization_output = 25
 utilization_apb_regs = 12
 
+# The event builder's deskew FIFOs and ID vote left 447 routing violations at 50% utilization and a density of 0.60
+utilization_event_builder = 35
+density_event_builder = 0.45
+
 # Units with interface ports
 # These are laid out through a flat-ported wrapper under syn/wrap, named by wrap_<unit> and read after the RTL
 unit_link_rx = dpf_link_rx_flat
@@ -95,6 +99,10 @@ macros_tf_output = fakeregfile_128x64
 unit_tf_status = dpf_tf_status_flat
 list_tf_status = rtl/dpf_tf.f
 wrap_tf_status = syn/wrap/dpf_tf_status_flat.sv
+# The whole track finder at its default build, with both output FIFOs as register file macros
+unit_tf_top = dpf_tf_top N_QPT 16 N_PHI 32 N_STUBS 64 ORBIT_BX 3564
+list_tf_top = rtl/dpf_tf.f
+macros_tf_top = fakeregfile_128x64
 unit_tf_config = dpf_tf_config_flat N_QPT 16 N_PHI 32 N_STUBS 64 ORBIT_BX 3564
 list_tf_config = rtl/dpf_tf.f
 wrap_tf_config = syn/wrap/dpf_tf_config_flat.sv
@@ -113,6 +121,9 @@ ifneq ($(UNIT),)
   # A unit with many ports and few cells needs a larger die to place its pins
   ifneq ($(utilization_$(UNIT)),)
     export CORE_UTILIZATION = $(utilization_$(UNIT))
+  endif
+  ifneq ($(density_$(UNIT)),)
+    export PLACE_DENSITY = $(density_$(UNIT))
   endif
   ifneq ($(macros_$(UNIT)),)
     export SYNTH_SLANG_ARGS = -D DPF_ASAP7_MACROS
