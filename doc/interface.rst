@@ -651,11 +651,15 @@ word.
 Registers
 ---------
 
-The APB slave has no wait states. ``pready`` is high except while ``rst_apb`` is high, when it is low and no transfer
-completes. A transfer completes in the access phase (``psel`` and ``penable`` high). Reads ignore ``pstrb``. A write
-changes only the bytes whose strobe is set. Unmapped and unaligned addresses return ``pslverr`` and read as 0. A read
-that returns ``pslverr`` reads as 0. IRQ_STATUS and IRQ_MASK writes never return ``pslverr``, and they act on
-bits 3:0 only when strobe 0 is set.
+Every APB transfer takes exactly one wait state. We call the first cycle of the access phase (``psel`` and ``penable``
+high) the decode cycle A and the second the completion cycle A + 1. In A ``pready`` is low and the slave decodes the
+transfer: a read samples its register, a write takes effect at the end of A, and the error decision is made. In A + 1
+``pready`` is high, and ``prdata`` and ``pslverr`` come from flops loaded at the end of A. ``prdata`` is 0 for a write
+and for a read that returns ``pslverr``. Outside a completion cycle ``prdata`` is 0 and ``pready`` and ``pslverr`` are
+low. The next setup phase can start in A + 2 at the earliest, so access phases start at least three cycles apart. Reads
+ignore ``pstrb``. A write changes only the bytes whose strobe is set. Unmapped and unaligned addresses return
+``pslverr`` and read as 0. A read that returns ``pslverr`` reads as 0. IRQ_STATUS and IRQ_MASK writes never return
+``pslverr``, and they act on bits 3:0 only when strobe 0 is set.
 
 .. list-table::
    :header-rows: 1
@@ -763,8 +767,34 @@ Counters are 32 bits, saturate, and count when an event's last output word leave
 commit counters count commits). CLEAR_COUNTERS clears them all and leaves IRQ_STATUS alone. An increment in the same
 cycle as CLEAR_COUNTERS is kept, so the counter restarts from that increment.
 
-A read returns the register as it stands in its access phase, so a register that changes at the end of a cycle reads
-its new value from the next cycle. STATUS bit 0 reads 1 from the cycle after the locking cycle, and bit 1 from cycle
+A read returns the register as it stands in its decode cycle, and a change in the completion cycle does not reach
+it. A register that changes at the end of cycle t therefore reads its old value when the decode cycle is t and its
+new value when the decode cycle is t + 1. The table gives t for the registers that change on their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Changes at the end of
+   * - STATUS bits 4:2
+     - the COMMIT's decode cycle, the last drain cycle, the last copy cycle and the decision cycle S - 1
+   * - STATUS bits 5, 6 and 15:8, LIVE i
+     - the decision cycle S - 1 of the orbit boundary S at which a commit applies (bit 6 also when one is rejected)
+   * - LAST_CRC
+     - the last copy cycle
+   * - CNT_APPLIED, CNT_REJECTED
+     - the decision cycle S - 1
+   * - CNT_TIMING
+     - the cycle with the marker error
+   * - event counters
+     - the cycle of the event's last output word, D + ``OUT_OFFSET``
+
+For example, at six regions the event of the slot that starts in cycle S sends its last word in cycle S + 324. A
+read of CNT_EVENTS decoded in S + 324 completes in S + 325 and returns the old count, and one decoded in S + 325
+returns the new count. Likewise a read of LIVE i decoded in S - 1 of the boundary at which a commit applies returns
+the old bank's word, and one decoded in S returns the new one. ID, BUILD0, BUILD1 and CTRL are constant, and the
+shadow bank, EXPECTED_CRC and IRQ_MASK change only at the end of the decode cycle of their own writes (and in an
+APB reset). STATUS bit 0 reads 1 from the cycle after the locking cycle, and bit 1 from cycle
 S + 19 of the slot in which the event ID is learned. Bit 7 reads 1 in exactly the cycles in which ``rst_core`` is
 high, and bits 0 and 1 read 0 from the second cycle of a core reset.
 
@@ -781,8 +811,8 @@ A CTRL write with both a rejected COMMIT and a CLEAR_COUNTERS does neither.
 Interrupts
 ~~~~~~~~~~
 
-An IRQ_STATUS bit is set at the end of the cycle given below. A read whose access phase is in that cycle still
-returns the old value, and a read one cycle later returns the bit set.
+An IRQ_STATUS bit is set at the end of the cycle given below. A read whose decode cycle is that cycle still returns
+the old value, and a read decoded one cycle later returns the bit set.
 
 .. list-table::
    :header-rows: 1
@@ -802,12 +832,13 @@ For example, at six regions the event of the slot that starts in cycle S sends i
 it has a link flag, bit 2 is set at the end of that cycle and reads as 1 from cycle S + 325. A commit that applies at
 the orbit boundary S sets bit 0 at the same edge that flips the active bank, so the first cycle with the bit set is S.
 
-A write of 1 to an IRQ_STATUS bit clears it at the end of the write's access phase. When the access phase is the
+A write of 1 to an IRQ_STATUS bit clears it at the end of the write's decode cycle. When the decode cycle is the
 cycle in which the bit is set, the set wins and the bit stays 1. A clear one cycle later clears it.
 
 ``irq`` is the OR of the IRQ_STATUS bits that IRQ_MASK enables, with no register after it. It is high from the
-first cycle in which an enabled bit reads as 1, and low from the cycle after the access phase of the W1C write that
-clears the last enabled bit. A change of IRQ_MASK acts on ``irq`` from the cycle after the access phase of its write.
+first cycle in which an enabled bit reads as 1, and low from the cycle after the decode cycle of the W1C write that
+clears the last enabled bit. A change of IRQ_MASK acts on ``irq`` from the cycle after the decode cycle of its write,
+which is its completion cycle.
 
 A core reset clears IRQ_STATUS at the end of every cycle in which ``rst_core`` is high, and no bit is set in such a
 cycle. An event whose last output word is in the first cycle of a core reset therefore sets nothing, while the bits
@@ -833,8 +864,16 @@ Requests that meet
      - the locked value
    * - copy finishes in the cycle before an orbit boundary
      - the commit applies at that boundary
-   * - IRQ_STATUS clear with its access phase in the cycle that sets the bit
+   * - IRQ_STATUS clear with its decode cycle in the cycle that sets the bit
      - the bit is set
+   * - ``rst_apb`` in the decode cycle of a transfer
+     - the transfer is held, see below
+   * - ``rst_apb`` rising in the completion cycle of a transfer
+     - the transfer does not complete and is decoded again, see below
+   * - ``rst_core`` in the decode cycle of a transfer
+     - the usual core-domain ``pslverr`` (live window, counters, COMMIT, CLEAR_COUNTERS)
+   * - ``rst_core`` rising in the completion cycle of a transfer
+     - the response decided in the decode cycle
    * - ``rst_core`` during drain, copy or orbit wait
      - the commit is aborted, see below
    * - ``rst_apb`` during drain, copy or orbit wait
@@ -857,13 +896,32 @@ Resets
        and markers are ignored while it is high. After it, the block relocks at the next orbit marker.
    * - ``rst_apb`` alone
      - Returns the shadow bank to its defaults, EXPECTED_CRC and IRQ_MASK to 0, and aborts a pending commit. The live
-       banks, the epoch, the counters, IRQ_STATUS and the datapath are untouched. No APB transfer completes while it
-       is high.
+       banks, the epoch, the counters, IRQ_STATUS and the datapath are untouched. ``pready`` is low while it is
+       high, and no transfer is decoded or completes.
+
+The master holds a transfer until ``pready``, and an APB reset acts on a transfer in its wait state as follows.
+
+* A transfer whose decode cycle falls in an APB reset is decoded in the first cycle after the reset and completes in
+  the cycle after that.
+* A transfer decoded in cycle A whose completion cycle A + 1 is the first cycle of an APB reset does not complete.
+  Its write has already taken effect at the end of A, and the reset then clears what it clears. Because ``pready``
+  stayed low, the slave decodes the transfer again in the first cycle after the reset and completes it one cycle
+  later, with the response of that second decode. A write takes effect again, a read samples again, and a COMMIT is
+  decided again (it starts a new commit, because the reset has aborted the first one, or returns ``pslverr`` if a
+  commit is pending again by then).
+
+For example, with ``rst_apb`` high in cycles 101 to 103, a shadow write decoded in cycle 100 writes the word at the
+end of 100, the reset returns it to its default, and the write is decoded again in 104 and completes in 105 with the
+word written. A read of EXPECTED_CRC decoded in 100 is decoded again in 104 and returns 0.
+
+A core reset does not touch the APB response path. A transfer decoded while ``rst_core`` is high gets the core-domain
+errors above, and a core reset that starts in the completion cycle leaves the response decided in the decode cycle.
 
 An aborted commit leaves its partly written inactive bank unused. It is overwritten by the next copy. An aborted
 commit changes neither COMMITS_REJECTED nor IRQ_STATUS, and it changes LAST_CRC only when it is aborted in its orbit
 wait, after its copy has finished. A core reset clears LAST_CRC and STATUS bit 6, and
 an APB reset leaves both alone.
 
-The first cycle after either reset accepts an APB transfer and a link word. A link word in that cycle is ignored
-after a core reset, because the block is not locked.
+The first cycle after either reset can be the decode cycle of an APB transfer whose setup phase was in the last reset
+cycle, and it accepts a link word. A link word in that cycle is ignored after a core reset, because the block is not
+locked.

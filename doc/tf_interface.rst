@@ -539,7 +539,10 @@ Registers
 ---------
 
 The APB slave, its timing, its error rules and the requests that meet are those of the Dahlia-PF interface
-specification (Registers, Requests that meet), with the address map below.
+specification (Registers, Requests that meet), with the address map below. Every transfer takes exactly one wait
+state. A transfer is decoded in the first cycle of its access phase (the decode cycle A), where a read samples its
+register and a write takes effect at its end, and it completes with ``pready`` high in A + 1, so access phases start
+at least three cycles apart.
 
 .. list-table::
    :header-rows: 1
@@ -645,14 +648,21 @@ specification (Registers, Requests that meet), with the address map below.
 Counters are 32 bits and saturate. The event counters count at the event's header cycle, CNT_TIMING counts cycles
 with a marker error, and the commit counters count at the commit decision. Their other rules are Dahlia-PF's.
 
+A read returns the register as it stands in its decode cycle. The registers that change on their own change at the
+end of these cycles: the event counters at the header cycle S + 199, CNT_TIMING at the cycle with the marker error,
+LAST_CRC at the last copy cycle, and STATUS, LIVE i and the commit counters at the decision cycle (STATUS also at the
+COMMIT's decode cycle and the ends of the drain and the copy). For example, CNT_EVENTS read with its decode cycle in
+S + 199 returns the count without the event of slot S, although it completes in S + 200, and a read decoded in S + 200
+includes it.
+
 Interrupts
 ~~~~~~~~~~
 
 IRQ_STATUS bits 2 and 3 are set by the event whose status leaves at S + 199 and read as set from S + 200. Bits 0 and
 1 are set by the commit decision in the cycle before the slot start S of the orbit boundary and read as set from S.
 ``irq`` is high in exactly the cycles in which IRQ_STATUS and IRQ_MASK share a set bit, so it follows a set in the
-same cycle as IRQ_STATUS, and a W1C clear or an IRQ_MASK write from the cycle after the access. A set and a W1C clear
-of one bit in the same cycle leave the bit set.
+same cycle as IRQ_STATUS, and a W1C clear or an IRQ_MASK write from the cycle after its decode cycle. A set and a W1C
+clear of one bit in the same cycle leave the bit set.
 
 Resets
 ------
@@ -670,7 +680,11 @@ Resets
        cycle until the header of the first event processed after it.
    * - ``rst_apb`` alone
      - Returns the shadow bank to its defaults, EXPECTED_CRC and IRQ_MASK to 0, and aborts a pending commit. The live
-       banks, the epoch, the counters, IRQ_STATUS and the datapath are untouched. No APB transfer completes while it
-       is high.
+       banks, the epoch, the counters, IRQ_STATUS and the datapath are untouched. ``pready`` is low while it is
+       high, and no transfer is decoded or completes.
 
-The first cycle after either reset accepts an APB transfer and a link word, as in Dahlia-PF.
+A transfer in its wait state meets a reset as in Dahlia-PF (Resets). A transfer whose decode cycle falls in an APB
+reset is decoded in the first cycle after it. One whose completion cycle is the first cycle of an APB reset has
+already taken effect, and it is decoded again in the first cycle after the reset and completes one cycle later with
+the response of that decode. A core reset only changes the response of a transfer decoded while it is high. The first
+cycle after either reset can be a decode cycle and accepts a link word, as in Dahlia-PF.

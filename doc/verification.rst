@@ -31,7 +31,11 @@ without an expected value. The scoreboard checks ``irq`` in every cycle from cyc
 starts every test, to the end of the run, and fails when it has not checked all of them.
 
 The model also follows the commit phases, LAST_CRC, STATUS, LIVE and the counters to the cycle, so every APB read
-is compared exactly, and the generator stops when a read would be left without an expected value. One thing is left
+is compared exactly, and the generator stops when a read would be left without an expected value. It decodes each
+transfer in the first cycle of its access phase without ``rst_apb`` and follows the hold and the second decode
+across an APB reset that the interface specification describes (Resets). The APB master holds a transfer until
+``pready``, reports ``pready`` in the first access cycle and any response outside an access phase, and reports an
+access that cannot start in its cycle because the one before has not completed. One thing is left
 open. A frame whose last output word falls within two cycles of the first cycle of a core reset may appear or not,
 and the scoreboard accepts either.
 
@@ -88,6 +92,13 @@ and the scoreboard accepts either.
      - each reset alone in mid-traffic and in each commit phase, accesses in the first cycle after release,
        IRQ_STATUS and IRQ_MASK after each reset
      - default, 9 regions
+   * - ``apb_timing``
+     - reads and writes three cycles apart (read after write of one register, write after read, the constants), a
+       read of STATUS, LIVE, LAST_CRC, IRQ_STATUS and each counter whose value changes in its decode cycle and one
+       whose value changes in its completion cycle, and each reset alone in a decode cycle, in a completion cycle
+       and just before a decode. The generator checks on the model that every transfer was decoded and completed
+       in the planned cycles and that each read saw its change where planned
+     - default
    * - ``saturation``
      - every object of full events in region 0, exact lost count with a saturated region field
      - 9 regions
@@ -115,6 +126,8 @@ Unit testbenches
 The linker, the pile-up weighting, the sorter with the output formatter, and the commit engine have testbenches of
 their own in ``dv/unit``. The first three take their expected values from the model's stage functions. The commit
 bench checks the cycle rules of the commit against its own model of the specification, and the CRC against zlib.
+It also checks ``pready``, ``pslverr`` and ``prdata`` in every cycle against the wait-state rule, and runs transfers
+with ``rst_apb`` and ``rst_core`` in their decode and completion cycles.
 
 Coverage, formal and mutants
 ----------------------------
@@ -258,7 +271,9 @@ The table holds 30 rows. After the region-boundary change and the flop rewrite o
 whose source line had only moved (M03, M06, M12, M15, M21, M24, M29, M30) were pointed at the line's new number, the
 six rows whose line is gone (M04, M09, M10, M14, M18, M20) were removed, and the draw script added M33 to M38. M37
 did not build and was removed, and the script drew M39 in its place. The last full run left M39 as a survivor. It
-was killed in a run of its own after ``a_header_ok_running`` was added, and the results below count it so.
+was killed in a run of its own after ``a_header_ok_running`` was added, and the results below count it so. When the
+APB register file took its wait state, M06 and M21 were pointed at their lines' new numbers, M12 (the old
+combinational ``pready``) was removed because its line is gone, and the script drew M40 in its place.
 
 .. list-table:: Mutant results
    :header-rows: 1

@@ -1,9 +1,10 @@
 // APB register file of the common units
 //
-// A zero-wait-state APB4 slave that holds the shadow bank, EXPECTED_CRC, the interrupt registers and the counters,
-// and decodes every access into its error response. Reads are combinational in the access phase. The shadow bank,
-// EXPECTED_CRC and IRQ_MASK are in the APB reset domain, IRQ_STATUS and the counters in the core domain. The block
-// around it decides what sets each interrupt bit and what each counter counts.
+// An APB4 slave with one wait state that holds the shadow bank, EXPECTED_CRC, the interrupt registers and the
+// counters. The first cycle of an access phase decodes the transfer, samples the read data and performs the write,
+// and the second returns prdata, pslverr and pready from flops. The shadow bank, EXPECTED_CRC and IRQ_MASK are in the
+// APB reset domain, IRQ_STATUS and the counters in the core domain. The block around it decides what sets each
+// interrupt bit and what each counter counts.
 module dpf_apb_regs
   import dpf_base_pkg::*;
 #(
@@ -77,6 +78,9 @@ module dpf_apb_regs
   endfunction
 
   logic access;
+  logic ready_q;
+  logic [31:0] prdata_q;
+  logic pslverr_q;
   logic pending;
   logic in_shadow;
   logic in_live;
@@ -99,7 +103,8 @@ module dpf_apb_regs
   logic [WORDS-1:0][31:0] shadow_q;
 
   // Address decode
-  assign access = psel && penable && !rst_apb;
+  // Only the first cycle of an access phase decodes, and the response flops end the transfer in the next one.
+  assign access = psel && penable && !ready_q && !rst_apb;
   assign pending = phase != COMMIT_IDLE;
   assign word_index = paddr[2+:WORD_W];
   assign in_shadow = (paddr[ADDR_W-1-:2] == SHADOW_WINDOW) && (paddr[1:0] == 2'd0);
@@ -167,9 +172,24 @@ module dpf_apb_regs
     end
   end
 
-  assign pready = !rst_apb;
-  assign pslverr = access && error;
-  assign prdata = (access && !pwrite && !error) ? read_data : '0;
+  // Response
+  always_ff @(posedge clk) begin
+    if (rst_apb) begin
+      ready_q   <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      ready_q   <= access;
+      pslverr_q <= access && error;
+      prdata_q  <= (access && !pwrite && !error) ? read_data : '0;
+    end
+  end
+
+  // A transfer whose response would fall in the first cycle of an APB reset is held and decoded again after it,
+  // so the slave never completes a transfer while it is in reset.
+  assign pready = ready_q && !rst_apb;
+  assign pslverr = pslverr_q;
+  assign prdata = prdata_q;
 
   // Write strobes
   assign shadow_we = access && pwrite && !error && in_shadow;

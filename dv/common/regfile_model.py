@@ -2,7 +2,7 @@
 
 import bisect
 
-from stimulus import BX_CYCLES
+from stimulus import APB_SPACING, BX_CYCLES
 
 # STATUS bit 1 reads as set from this cycle of the slot that learns the event ID
 LEARN_SHOWN = 19
@@ -26,6 +26,46 @@ class Commit:
         if cycle <= self.copy_end:
             return 2
         return 3
+
+
+class Transfers:
+    """APB transfers with one wait state, held by the master across an APB reset.
+
+    A transfer is decoded in the first cycle of its access phase without rst_apb and completes in the next one.
+    When rst_apb is high in that cycle, pready stays low, so the master holds the transfer and it is decoded again
+    in the first cycle after the reset."""
+
+    def __init__(self, ops):
+        self.ops = sorted(ops, key=lambda op: op.access)
+        for first, second in zip(self.ops, self.ops[1:]):
+            if second.access - first.access < APB_SPACING:
+                raise ValueError("APB transfers in cycles %d and %d are too close" % (first.access, second.access))
+        self.index = 0
+        self.last_done = None
+
+    def decode(self, cycle, apb_rst):
+        """The transfer to decode in cycle, or None. Completes the one decoded in the cycle before."""
+        if self.index == len(self.ops):
+            return None
+        op = self.ops[self.index]
+        if op.decodes and op.decodes[-1] == cycle - 1:
+            if not apb_rst:
+                op.done = cycle
+                self.last_done = cycle
+                self.index += 1
+            return None
+        if cycle < op.access or apb_rst:
+            return None
+        if not op.decodes and self.last_done is not None and op.access - 1 <= self.last_done:
+            raise ValueError("APB transfer due in cycle %d starts before the one before completes in cycle %d" %
+                             (op.access, self.last_done))
+        op.decodes.append(cycle)
+        return op
+
+    def check_done(self):
+        if self.index < len(self.ops):
+            raise ValueError("APB transfer due in cycle %d does not complete before the end" %
+                             self.ops[self.index].access)
 
 
 def drain_end(access, spans):

@@ -2,9 +2,13 @@
 
 BX_CYCLES = 11
 
+# Every transfer takes one wait state, so access phases start at least this many cycles apart
+APB_SPACING = 3
+
 
 class Apb:
-    """One APB transfer. data (reads) and err are filled in by the model when left as None."""
+    """One APB transfer. data (reads) and err are filled in by the model when left as None. The model lists the
+    cycles that decoded it in decodes and its completion cycle in done."""
 
     def __init__(self, cycle, addr, write, data=None, strb=0xF, err=None):
         self.cycle = cycle
@@ -13,7 +17,15 @@ class Apb:
         self.data = data
         self.strb = strb
         self.err = err
+        self.given_err = err
         self.query = None
+        self.decodes = []
+        self.done = None
+
+    @property
+    def access(self):
+        """First cycle of the access phase."""
+        return self.cycle
 
 
 class Stimulus:

@@ -19,6 +19,7 @@ import stimulus  # noqa: E402
 
 # Schedule
 BX_CYCLES = stimulus.BX_CYCLES
+APB_SPACING = stimulus.APB_SPACING
 SLOT_BX = 6
 SLOT_CYCLES = 66
 LINK_WINDOW = 16
@@ -889,15 +890,7 @@ class Model(regs.TimingSteps, regs.CommitSteps):
         resets = sorted(stim.resets)
         reset_index = 0
         core = apb_rst = 1
-        apb_by_access = {}
-        setups = sorted(op.cycle for op in stim.apb)
-        for first, second in zip(setups, setups[1:]):
-            if second - first < 2:
-                raise ValueError("APB transfers in cycles %d and %d are too close" % (first, second))
-        for op in stim.apb:
-            if op.access in apb_by_access:
-                raise ValueError("two APB transfers in cycle %d" % op.access)
-            apb_by_access[op.access] = op
+        transfers = regs.Transfers(stim.apb)
         end = stim.end
         previous_core = 1
         for cycle in range(end + 1):
@@ -909,10 +902,8 @@ class Model(regs.TimingSteps, regs.CommitSteps):
             previous_core = core
             self.core_level = core
 
-            op = apb_by_access.get(cycle)
+            op = transfers.decode(cycle, apb_rst)
             if op is not None:
-                if apb_rst:
-                    raise ValueError("APB access in cycle %d while rst_apb is high" % cycle)
                 self._apb(op, cycle, core)
 
             if apb_rst:
@@ -925,6 +916,7 @@ class Model(regs.TimingSteps, regs.CommitSteps):
             self._core_cycle(cycle)
             self._commit_cycle(cycle)
 
+        transfers.check_done()
         for event in self.events:
             if event.fate == "F" and build.last_cycle(event.start) > end - 2:
                 event.fate = "O" if build.last_cycle(event.start) <= end else "lost"
@@ -1093,12 +1085,12 @@ class Model(regs.TimingSteps, regs.CommitSteps):
     def _apb(self, op, cycle, core):
         addr = op.addr
         build = self.build
+        op.query = None
         if op.write:
             err = self._apb_write(op, cycle, core)
-            if op.err is None:
-                op.err = err
-            elif op.err != err:
-                raise ModelAmbiguity("write in cycle %d expects err %d, model says %d" % (op.cycle, op.err, err))
+            if op.given_err is not None and op.given_err != err:
+                raise ModelAmbiguity("write in cycle %d expects err %d, model says %d" % (op.cycle, op.given_err, err))
+            op.err = err
             return
         err = 0
         data = None

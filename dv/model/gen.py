@@ -2,6 +2,7 @@
 """Write the stimulus and expected files of one Dahlia-PF test scenario."""
 
 import argparse
+import copy
 import os
 import random
 import sys
@@ -81,10 +82,10 @@ class Scenario:
     # APB
 
     def apb_free(self, cycle):
-        return not any(c in self.apb_cycles for c in (cycle - 1, cycle, cycle + 1))
+        return not any(abs(c - cycle) < m.APB_SPACING for c in self.apb_cycles)
 
     def _free(self, cycle, exact):
-        while any(c in self.apb_cycles for c in (cycle - 1, cycle, cycle + 1)):
+        while not self.apb_free(cycle):
             if exact:
                 raise ValueError("APB cycle %d is taken" % cycle)
             cycle += 1
@@ -112,17 +113,17 @@ class Scenario:
         when given."""
         if at is not None:
             writes = len(words) + 1 if words or not good else 0
-            cycle = at - 2 * writes
+            cycle = at - m.APB_SPACING * writes
             for i in range(writes + 1):
-                self._free(cycle + 2 * i, True)
-                self.apb_cycles.discard(cycle + 2 * i)
+                self._free(cycle + m.APB_SPACING * i, True)
+                self.apb_cycles.discard(cycle + m.APB_SPACING * i)
         for index, value in words:
-            cycle = self.shadow_write(cycle, index, value).cycle + 2
+            cycle = self.shadow_write(cycle, index, value).cycle + m.APB_SPACING
         crc = m.words_crc(self.shadow)
         if not good:
             crc ^= 1 << self.rng.randrange(32)
         if words or not good:
-            cycle = self.write(cycle, m.REG_EXPECTED_CRC, crc).cycle + 2
+            cycle = self.write(cycle, m.REG_EXPECTED_CRC, crc).cycle + m.APB_SPACING
         cycle = self.write(cycle, m.REG_CTRL, 1).cycle
         if good:
             self.flips.append((cycle + 1, self.commit_done(cycle)))
@@ -130,12 +131,12 @@ class Scenario:
 
     def read_counters(self, cycle):
         for addr in sorted(m.EVENT_COUNTERS) + [m.REG_CNT_TIMING, m.REG_CNT_APPLIED, m.REG_CNT_REJECTED]:
-            cycle = self.read(cycle, addr).cycle + 2
+            cycle = self.read(cycle, addr).cycle + m.APB_SPACING
         return cycle
 
     def read_ids(self, cycle):
         for addr in (m.REG_ID, m.REG_BUILD0, m.REG_BUILD1, m.REG_STATUS):
-            cycle = self.read(cycle, addr).cycle + 2
+            cycle = self.read(cycle, addr).cycle + m.APB_SPACING
         return cycle
 
     # links
@@ -510,12 +511,12 @@ def link_errors(sc):
 
     # link error interrupt
     cycle = sc.slot_start(slots + 6)
-    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x4).cycle + 2
-    cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + 2
-    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
-    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x4, strb=0x1).cycle + 2
-    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
-    cycle = sc.read(cycle, 0x080).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x4).cycle + m.APB_SPACING
+    cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + m.APB_SPACING
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + m.APB_SPACING
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x4, strb=0x1).cycle + m.APB_SPACING
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + m.APB_SPACING
+    cycle = sc.read(cycle, 0x080).cycle + m.APB_SPACING
     sc.read_counters(cycle + 20)
     sc.finish()
 
@@ -609,8 +610,8 @@ def timing_errors(sc):
     for cycle, bx, orbit_level in injections:
         sc.stim.marker_override(cycle, bx, orbit_level)
     cycle = sc.read_counters(sc.slot_start(32) + 20)
-    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
-    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x8, strb=0x1).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + m.APB_SPACING
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x8, strb=0x1).cycle + m.APB_SPACING
     sc.read(cycle, m.REG_IRQ_STATUS)
     sc.finish()
 
@@ -672,11 +673,11 @@ def commits(sc):
         count += 1
         cycle = sc.commit_done(commit_cycle)
         index = r.choice([i for i, _ in changes])
-        cycle = sc.read(cycle, m.SHADOW_BASE + 4 * index).cycle + 2
-        cycle = sc.read(cycle, m.LIVE_BASE + 4 * index).cycle + 2
-        cycle = sc.read(cycle, m.REG_STATUS).cycle + 2
+        cycle = sc.read(cycle, m.SHADOW_BASE + 4 * index).cycle + m.APB_SPACING
+        cycle = sc.read(cycle, m.LIVE_BASE + 4 * index).cycle + m.APB_SPACING
+        cycle = sc.read(cycle, m.REG_STATUS).cycle + m.APB_SPACING
         if count % 20 == 0:
-            cycle = sc.read(cycle, m.REG_LAST_CRC).cycle + 2
+            cycle = sc.read(cycle, m.REG_LAST_CRC).cycle + m.APB_SPACING
             cycle = sc.read_counters(cycle)
     steady_traffic(sc, 0, sc.slot_of(cycle) + 4, sizes=(0, 8))
     sc.finish()
@@ -730,54 +731,54 @@ def commit_races(sc):
     cycle = done + 100
     for addr in (m.REG_ID, m.REG_STATUS, m.REG_LAST_CRC, m.REG_CNT_EVENTS, m.LIVE_BASE, m.LIVE_BASE + 0x3FC,
                  0x01C, 0x3FC, 0x030, m.REG_CNT_BOUNDARY):
-        cycle = sc.write(cycle, addr, 0xFFFFFFFF).cycle + 2
+        cycle = sc.write(cycle, addr, 0xFFFFFFFF).cycle + m.APB_SPACING
     for addr in (0x01C, 0x080, 0x100, m.REG_CTRL, m.REG_IRQ_MASK):
-        cycle = sc.read(cycle, addr).cycle + 2
-    cycle = sc.shadow_write(cycle, 18, 0x12345678, strb=0x5).cycle + 2
-    cycle = sc.read(cycle, m.SHADOW_BASE + 4 * 18).cycle + 2
-    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0xFFFFFFFF, strb=0x1).cycle + 2
-    cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + 2
-    cycle = sc.write(cycle, m.REG_CTRL, 2).cycle + 2
+        cycle = sc.read(cycle, addr).cycle + m.APB_SPACING
+    cycle = sc.shadow_write(cycle, 18, 0x12345678, strb=0x5).cycle + m.APB_SPACING
+    cycle = sc.read(cycle, m.SHADOW_BASE + 4 * 18).cycle + m.APB_SPACING
+    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0xFFFFFFFF, strb=0x1).cycle + m.APB_SPACING
+    cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + m.APB_SPACING
+    cycle = sc.write(cycle, m.REG_CTRL, 2).cycle + m.APB_SPACING
     cycle = sc.read_counters(cycle + 100)
 
     # interrupt status clears, with and without strobe 0, and each commit bit alone on the pin
-    cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + 2
-    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
-    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0xF, strb=0xE).cycle + 2
-    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
+    cycle = sc.read(cycle, m.REG_IRQ_MASK).cycle + m.APB_SPACING
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + m.APB_SPACING
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0xF, strb=0xE).cycle + m.APB_SPACING
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + m.APB_SPACING
     for mask in (0xC, 0x1, 0x2):
         cycle = sc.write(cycle, m.REG_IRQ_MASK, mask).cycle + 20
-    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x2, strb=0x1).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x2, strb=0x1).cycle + m.APB_SPACING
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 20
     cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x1).cycle + 20
-    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x3, strb=0x1).cycle + 2
-    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 2
-    cycle = sc.read(cycle, 0x080).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x3, strb=0x1).cycle + m.APB_SPACING
+    cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + m.APB_SPACING
+    cycle = sc.read(cycle, 0x080).cycle + m.APB_SPACING
 
     # a stray word and an extra bx marker set the link and timing bits while they are masked
-    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x3).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x3).cycle + m.APB_SPACING
     k = sc.slot_of(cycle) + 2
     sc.put(sc.slot_start(k) + 65, 4, 0, sc.random_obj())
     sc.stim.marker_override(sc.slot_start(k + 1) + 5, 1, 0)
     cycle = sc.read(sc.build.last_cycle(sc.slot_start(k + 1)) + 20, m.REG_IRQ_STATUS).cycle + 20
     for mask in (0x4, 0x8):
         cycle = sc.write(cycle, m.REG_IRQ_MASK, mask).cycle + 20
-    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x8, strb=0x1).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x8, strb=0x1).cycle + m.APB_SPACING
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 20
     cycle = sc.write(cycle, m.REG_IRQ_MASK, 0xC).cycle + 20
-    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x4, strb=0x1).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_STATUS, 0x4, strb=0x1).cycle + m.APB_SPACING
     cycle = sc.read(cycle, m.REG_IRQ_STATUS).cycle + 20
 
     # A clear in the cycle that sets a bit loses to the set. A clear one cycle later wins, so irq is high for
     # that one cycle.
-    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x7).cycle + 2
+    cycle = sc.write(cycle, m.REG_IRQ_MASK, 0x7).cycle + m.APB_SPACING
     k = sc.slot_of(cycle) + 2
     for late in (0, 1):
         sc.put(sc.slot_start(k) + 65, 4, 0, sc.random_obj())
         last = sc.build.last_cycle(sc.slot_start(k))
         sc.write(last - 1 + late, m.REG_IRQ_STATUS, m.IRQ_LINK, strb=0x1, exact=True)
-        sc.read(last + 2, m.REG_IRQ_STATUS, exact=True)
-        cycle = sc.write(last + 20, m.REG_IRQ_STATUS, m.IRQ_LINK, strb=0x1).cycle + 2
+        sc.read(last + 3, m.REG_IRQ_STATUS, exact=True)
+        cycle = sc.write(last + 20, m.REG_IRQ_STATUS, m.IRQ_LINK, strb=0x1).cycle + m.APB_SPACING
         k += 3
     for good in (True, False):
         bit = m.IRQ_APPLIED if good else m.IRQ_REJECTED
@@ -786,7 +787,7 @@ def commit_races(sc):
             sc.commit(boundary - 720, [(1, r.randint(100, 900))], good)
             sc.write(boundary - 2 + late, m.REG_IRQ_STATUS, bit, strb=0x1, exact=True)
             sc.read(boundary + 2, m.REG_IRQ_STATUS, exact=True)
-            cycle = sc.write(boundary + 20, m.REG_IRQ_STATUS, bit, strb=0x1).cycle + 2
+            cycle = sc.write(boundary + 20, m.REG_IRQ_STATUS, bit, strb=0x1).cycle + m.APB_SPACING
 
     # region 0 reaching down to eta -512
     n = sc.build.n_regions
@@ -821,10 +822,10 @@ def resets(sc):
         # first cycle after the reset carries an APB access
         if first_read:
             sc.read(release - 1, m.REG_ID, exact=True)
-            sc.shadow_write(release + 1, 9, r.randint(0, 30), exact=True)
+            sc.shadow_write(release + 2, 9, r.randint(0, 30), exact=True)
         else:
             sc.shadow_write(release - 1, 9, r.randint(0, 30), exact=True)
-            sc.read(release + 1, m.REG_BUILD1, exact=True)
+            sc.read(release + 2, m.REG_BUILD1, exact=True)
         sc.read(release + 20, m.REG_STATUS)
         sc.read(release + 24, m.REG_IRQ_STATUS)
         return release
@@ -899,11 +900,11 @@ def saturation(sc):
 # Register timing
 
 def probe(sc, centre, registers, parity=0, reach=4, first=0):
-    """Reads with their access phase in every other cycle from centre - reach to centre + reach, taking the
-    registers in turn. Cycles next to another transfer are skipped."""
+    """Reads with their access phase in every third cycle from centre - reach to centre + reach, on the cycles of one
+    phase, taking the registers in turn. Cycles too close to another transfer are skipped."""
     reads = []
     for access in range(centre - reach, centre + reach + 1):
-        if (access - centre - parity) % 2 or not sc.apb_free(access - 1):
+        if (access - centre - parity) % m.APB_SPACING or not sc.apb_free(access - 1):
             continue
         reads.append(sc.read(access - 1, registers[(first + len(reads)) % len(registers)], exact=True))
     return reads
@@ -925,7 +926,7 @@ def register_edges(sc):
         learns.append(sc.slot_start(1) + m.LEARN_SHOWN)
         probe(sc, learns[-1], [m.REG_STATUS], parity, reach=4)
         for k in range(3):
-            probe(sc, build.last_cycle(sc.slot_start(k)), counters, (k + parity) % 2, reach=3, first=k)
+            probe(sc, build.last_cycle(sc.slot_start(k)), counters, (k + parity) % m.APB_SPACING, reach=3, first=k)
 
     def traffic(slots, base):
         # link 4 is silent in every third event, which counts on CNT_LINK 4
@@ -945,11 +946,11 @@ def register_edges(sc):
     for k, offset in ((4, 0), (5, -1), (6, 1)):
         last = build.last_cycle(sc.slot_start(k))
         sc.write(last + offset - 1, m.REG_CTRL, 0x2, exact=True)
-        clears.append((sc.read(last + offset + 1, m.REG_CNT_EVENTS, exact=True), int(offset <= 0)))
+        clears.append((sc.read(last + offset + 2, m.REG_CNT_EVENTS, exact=True), int(offset <= 0)))
     error = sc.slot_start(8) + 40
     sc.stim.marker_override(error, 0, 1)
     sc.write(error - 1, m.REG_CTRL, 0x2, exact=True)
-    clears.append((sc.read(error + 1, m.REG_CNT_TIMING, exact=True), 1))
+    clears.append((sc.read(error + 2, m.REG_CNT_TIMING, exact=True), 1))
 
     def place(copy_end, good):
         drain = build.last_cycle(sc.flips[-1][1] - m.SLOT_CYCLES) + 1 if sc.flips else 0
@@ -968,7 +969,7 @@ def register_edges(sc):
     for index, (delta, good) in enumerate(((-2, True), (-1, False), (0, True), (-1, True))):
         boundary = sc.boundary_after(now + m.COPY_WORDS + 20)
         _, copy_end, decision = place(boundary + delta, good)
-        parity = index % 2
+        parity = index % m.APB_SPACING
         if decision - copy_end < 8:
             probe(sc, copy_end, registers, parity, reach=6, first=index)
         else:
@@ -984,27 +985,27 @@ def register_edges(sc):
     probe(sc, drain, [m.REG_STATUS], 0, reach=3)
     probe(sc, copy_end, [m.REG_STATUS, m.REG_LAST_CRC], 1, reach=3)
     sc.write(decision - 1, m.REG_CTRL, 0x2, exact=True)
-    clears.append((sc.read(decision + 1, m.REG_CNT_APPLIED, exact=True), 1))
-    probe(sc, decision + 4, [live, m.REG_STATUS], 0, reach=2)
+    clears.append((sc.read(decision + 2, m.REG_CNT_APPLIED, exact=True), 1))
+    probe(sc, decision + 6, [live, m.REG_STATUS], 0, reach=2)
 
-    # core reset with reads on even offsets, then the relock
+    # core reset with reads on offsets of 0 modulo 3, then the relock
     start = decision + 200
     traffic(sc.slot_of(start), 0x1000)
     sc.reset(start, 1, 0, 6)
-    for offset, addr in ((-2, m.REG_STATUS), (0, m.REG_STATUS), (2, m.REG_LAST_CRC), (4, m.REG_CNT_EVENTS),
-                         (6, m.REG_STATUS), (8, live), (10, m.REG_CNT_EVENTS), (12, m.REG_STATUS)):
+    for offset, addr in ((-3, m.REG_STATUS), (0, m.REG_STATUS), (3, m.REG_LAST_CRC), (6, m.REG_CNT_EVENTS),
+                         (9, m.REG_STATUS), (12, live), (15, m.REG_CNT_EVENTS), (18, m.REG_STATUS)):
         sc.read(start + offset - 1, addr, exact=True)
     period = build.orbit_cycles
     sc.lock = sc.stim.timing_start + -(-(start + 6 - sc.stim.timing_start) // period) * period
     after_lock(0)
 
-    # a commit whose decision cycle is the first cycle of a core reset, with reads on odd offsets
+    # a commit whose decision cycle is the first cycle of a core reset, with reads on offsets of 1 modulo 3
     at = sc.commit(sc.slot_start(9), [(1, 321)])
     cut = sc.commit_plan(at)[2]
     sc.reset(cut, 1, 0, 4)
     traffic(sc.slot_of(cut) + 1, 0x2000)
-    for offset, addr in ((-3, m.REG_LAST_CRC), (-1, m.REG_STATUS), (1, m.REG_STATUS), (3, m.REG_STATUS),
-                         (5, m.REG_STATUS), (7, m.REG_LAST_CRC), (9, m.REG_CNT_APPLIED), (11, live)):
+    for offset, addr in ((-5, m.REG_LAST_CRC), (-2, m.REG_STATUS), (1, m.REG_STATUS), (4, m.REG_STATUS),
+                         (7, m.REG_STATUS), (10, m.REG_LAST_CRC), (13, m.REG_CNT_APPLIED), (16, live)):
         sc.read(cut + offset - 1, addr, exact=True)
     sc.finish()
 
@@ -1019,6 +1020,194 @@ def register_edges(sc):
         require({0, 1, build.orbit_cycles - 1} <= waits, "orbit waits seen: %s" % sorted(waits))
         require(cut not in decided, "the commit cut by a core reset was decided")
         require(model.learns == learns, "STATUS shows the ID learned from %s, planned %s" % (model.learns, learns))
+    return check
+
+
+# Wait state
+
+def counter_changes(sc, counters):
+    """Cycles from which each counter shows a new value, from a model run of the stimulus as it stands."""
+    trial = copy.deepcopy(sc.stim)
+    trial.end = sc.last_activity + m.DEADLINE + sc.build.out_offset + m.SLOT_CYCLES
+    model = m.Model(trial)
+    model.run()
+    candidates = {sc.build.last_cycle(event.start) + 1 for event in model.events}
+    candidates |= {cycle + 1 for cycle in model.marker_errors}
+    candidates |= {cycle + 1 for cycle, _ in model.decisions}
+    changes = {}
+    for addr in counters:
+        changes[addr] = [cycle for cycle in sorted(candidates)
+                         if model._counter(addr, cycle) != model._counter(addr, cycle - 1)]
+    return changes
+
+
+def apb_timing(sc):
+    sc.start()
+    r = sc.rng
+    build = sc.build
+    gap = m.APB_SPACING
+    live = m.LIVE_BASE + 4 * 1
+    sc.write(10, m.REG_IRQ_MASK, 0xF, exact=True)
+    runs = []
+    triplets = []
+    resets = []
+
+    def run_of(setups):
+        ops = []
+        for setup, write, addr, data in setups:
+            if write:
+                ops.append(sc.write(setup, addr, data, exact=True))
+            else:
+                ops.append(sc.read(setup, addr, exact=True))
+        runs.append(ops)
+        return ops
+
+    def triplet(addr, change, case):
+        """Reads of addr in the access cycles A - gap, A and A + gap, where the value changes from A (decode) or
+        from A + 1 (completion)."""
+        access = change if case == "decode" else change - 1
+        ops = [sc.read(access - 1 + gap * i, addr, exact=True) for i in (-1, 0, 1)]
+        triplets.append((addr, case, change, ops))
+
+    # back-to-back at the minimum spacing: read, write and read of the same register, then constants
+    setup = 40
+    written = []
+    for addr, value in ((m.SHADOW_BASE + 4 * 9, 17), (m.REG_EXPECTED_CRC, 0x1234ABCD), (m.REG_IRQ_MASK, 0x5)):
+        ops = run_of([(setup, False, addr, None), (setup + gap, True, addr, value),
+                      (setup + 2 * gap, False, addr, None)])
+        written.append((ops, value))
+        setup += 3 * gap
+    sc.shadow[9] = 17
+    run_of([(setup + gap * i, write, addr, 0) for i, (write, addr) in enumerate(
+        ((False, m.REG_ID), (False, m.REG_BUILD0), (False, m.REG_BUILD1), (False, m.REG_CTRL), (True, m.REG_ID),
+         (False, m.REG_ID), (True, m.REG_STATUS), (False, m.REG_STATUS), (False, m.REG_IRQ_STATUS),
+         (False, m.REG_IRQ_MASK), (False, live)))])
+
+    # commits whose copy end and decision fall on reads of LAST_CRC, STATUS, LIVE, IRQ_STATUS and the commit
+    # counters
+    plan = [(True, (m.REG_LAST_CRC, "decode"), (m.REG_STATUS, "decode")),
+            (True, (m.REG_LAST_CRC, "completion"), (m.REG_STATUS, "completion")),
+            (True, (m.REG_STATUS, "decode"), (live, "decode")),
+            (True, (m.REG_STATUS, "completion"), (live, "completion")),
+            (True, None, (m.REG_IRQ_STATUS, "decode")),
+            (True, None, (m.REG_IRQ_STATUS, "completion")),
+            (True, None, (m.REG_CNT_APPLIED, "decode")),
+            (True, None, (m.REG_CNT_APPLIED, "completion")),
+            (False, None, (m.REG_CNT_REJECTED, "decode")),
+            (False, None, (m.REG_CNT_REJECTED, "completion"))]
+    decisions = []
+    now = sc.slot_start(2)
+    for index, (good, at_copy, at_decision) in enumerate(plan):
+        boundary = sc.boundary_after(now + m.COPY_WORDS + 500)
+        copy_end = boundary - 200
+        write_cycle = copy_end - m.COPY_WORDS - 2
+        at = sc.commit(0, [(1, 100 + 50 * index)], good, at=write_cycle)
+        _, planned_copy, decision = sc.commit_plan(at)
+        require(planned_copy == copy_end, "the copy of the COMMIT in %d does not end in %d" % (at, copy_end))
+        decisions.append((decision, good))
+        if at_copy is not None:
+            triplet(at_copy[0], copy_end + 1, at_copy[1])
+        triplet(at_decision[0], decision + 1, at_decision[1])
+        sc.write(decision + 40, m.REG_IRQ_STATUS, m.IRQ_APPLIED | m.IRQ_REJECTED, strb=0x1)
+        now = decision + 60
+
+    # traffic whose events change every counter, and marker errors for CNT_TIMING
+    first = sc.slot_of(now) + 2
+    last = first + 44
+    for k in range(first, last):
+        if k % 4 == 0:
+            # every object in region 0 fills its top-K
+            hi = 1024 // build.n_regions - 1
+            content = [[sc.obj(r.randint(1, 3000), r.randint(-200, 200), r.randint(20, hi - 20), r.randint(-40, 40))
+                        for _ in range(64)] for _ in range(m.N_LINKS)]
+        elif k % 4 == 2:
+            content = sc.random_event([64] * m.N_LINKS, z0_range=(-40, 40))
+        else:
+            content = sc.random_event([r.randint(2, 20) for _ in range(m.N_LINKS)], eta_range=(-500, 500))
+        if k % 3 == 1:
+            content[(k // 3) % m.N_LINKS] = None
+        sc.send_event(k, content, 0x3000 + k)
+        if k % 5 == 2 and k % 2:
+            sc.put(sc.slot_start(k) + 50, k % m.N_LINKS, 1, sc.random_obj())
+    for k in (first + 10, first + 30):
+        sc.stim.marker_override(sc.slot_start(k) + 30, 1, 0)
+    counters = sorted(m.EVENT_COUNTERS) + [m.REG_CNT_TIMING, m.REG_CNT_APPLIED, m.REG_CNT_REJECTED]
+    changes = counter_changes(sc, counters)
+    window = range(sc.slot_start(first), sc.slot_start(last))
+    # counters with the fewest changes take their places first
+    in_window = {addr: [change for change in changes[addr] if change in window] for addr in changes}
+    for addr in sorted(sorted(m.EVENT_COUNTERS) + [m.REG_CNT_TIMING], key=lambda addr: len(in_window[addr])):
+        for case in ("decode", "completion"):
+            access_of = (lambda change: change) if case == "decode" else (lambda change: change - 1)
+            spots = [change for change in in_window[addr] if
+                     all(sc.apb_free(access_of(change) - 1 + gap * i) for i in (-1, 0, 1))]
+            require(spots, "no free change of counter %03x for a read in its %s cycle" % (addr, case))
+            triplet(addr, spots[0], case)
+
+    # resets in the decode cycle, in the completion cycle and just before a decode
+    start = sc.slot_start(last) + 300
+    length = 3
+    cases = [(0, 1, "decode", True, m.REG_IRQ_MASK, 0x9), (0, 1, "decode", False, m.REG_IRQ_MASK, None),
+             (0, 1, "completion", True, m.SHADOW_BASE + 4 * 9, 21),
+             (0, 1, "completion", False, m.REG_EXPECTED_CRC, None), (0, 1, "completion", True, m.REG_CTRL, 1),
+             (0, 1, "after", False, m.REG_EXPECTED_CRC, None), (0, 1, "after", True, m.SHADOW_BASE + 4 * 9, 22),
+             (1, 0, "decode", False, live, None), (1, 0, "decode", True, m.REG_CTRL, 1),
+             (1, 0, "completion", False, live, None), (1, 0, "completion", True, m.REG_CTRL, 1),
+             (1, 0, "after", False, live, None), (1, 0, "after", False, m.REG_CNT_EVENTS, None)]
+    for core, apb, case, write, addr, data in cases:
+        access = start
+        if case == "decode":
+            pulse = access
+        elif case == "completion":
+            pulse = access + 1
+        else:
+            pulse = access - length
+        sc.write(start - 30, m.REG_EXPECTED_CRC, r.getrandbits(32))
+        op = sc.write(access - 1, addr, data, exact=True) if write else sc.read(access - 1, addr, exact=True)
+        sc.reset(pulse, core, apb, length)
+        if apb:
+            sc.shadow = m.default_words(build.n_regions)
+        resets.append((core, case, op, access, pulse + length))
+        start += 2000 if core else 400
+    sc.finish()
+
+    def check(model):
+        for ops in runs:
+            for op in ops:
+                require(op.decodes == [op.access] and op.done == op.access + 1,
+                        "the transfer in %d was decoded in %s and completed in %s" % (op.access, op.decodes, op.done))
+            for before, after in zip(ops, ops[1:]):
+                require(after.access - before.access == gap, "transfers in %d and %d are not back to back" %
+                        (before.access, after.access))
+        for (before, write, after), value in written:
+            require(after.data == value and before.data != value,
+                    "read after write of %03x gives %s, written %08x" % (write.addr, after.data, value))
+        for addr, case, change, ops in triplets:
+            values = [op.data for op in ops]
+            if case == "decode":
+                happened = values[0] != values[1] == values[2]
+            else:
+                happened = values[0] == values[1] != values[2]
+            require(happened and not any(op.err for op in ops),
+                    "%03x around its change in %d reads %s, planned a change in the %s cycle" %
+                    (addr, change, values, case))
+        decided = dict(model.decisions)
+        for decision, good in decisions:
+            require(decided.get(decision) == good, "no commit decided in %d" % decision)
+        for core, case, op, access, release in resets:
+            if core:
+                planned = [access]
+            elif case == "decode":
+                planned = [release]
+            elif case == "completion":
+                planned = [access, release]
+            else:
+                planned = [access]
+            require(op.decodes == planned and op.done == planned[-1] + 1,
+                    "the transfer in %d was decoded in %s, planned %s" % (access, op.decodes, planned))
+            if core:
+                require(op.err == int(case == "decode"), "the transfer in %d with rst_core in its %s cycle gives "
+                        "pslverr %d" % (access, case, op.err))
     return check
 
 
@@ -1456,6 +1645,8 @@ SCENARIOS = {
     "halo_capacity": (halo_capacity, 26, "full halos next to softer home objects, more home objects than places"),
     "boundary_random": (boundary_random, 27, "random events with most objects within a halo of a boundary, then an "
                                              "eta boundary and other halo widths from commits"),
+    "apb_timing": (apb_timing, 29, "transfers at the minimum spacing, reads of every register class changing in "
+                                   "their decode or completion cycle, resets in either cycle and just before one"),
     "register_edges": (register_edges, 28, "copies ending at S - 2, S - 1 and S of an orbit boundary, a drain, "
                                            "reads around locks, learns, increments, clears, flips and core resets"),
 }

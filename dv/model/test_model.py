@@ -304,21 +304,21 @@ class Interrupts(unittest.TestCase):
     def commit(self, cycle, good):
         # orbit boundaries at 797, 1589 and 2381
         crc = m.words_crc(m.default_words(6))
-        self.stim.write(cycle - 2, m.REG_EXPECTED_CRC, crc if good else crc ^ 1)
+        self.stim.write(cycle - 3, m.REG_EXPECTED_CRC, crc if good else crc ^ 1)
         self.stim.write(cycle, m.REG_CTRL, 1)
 
     def test_link_bit_set_and_cleared(self):
         stim, last = self.stim, self.last
         stim.write(20, m.REG_IRQ_MASK, 0x4)
         in_set_cycle = stim.read(last - 1, m.REG_IRQ_STATUS)
-        after = stim.read(last + 1, m.REG_IRQ_STATUS)
+        after = stim.read(last + 2, m.REG_IRQ_STATUS)
         stim.write(last + 20, m.REG_IRQ_STATUS, 0x4, strb=0x2)
-        kept = stim.read(last + 22, m.REG_IRQ_STATUS)
-        stim.write(last + 24, m.REG_IRQ_STATUS, 0x4, strb=0x1)
-        cleared = stim.read(last + 26, m.REG_IRQ_STATUS)
+        kept = stim.read(last + 23, m.REG_IRQ_STATUS)
+        stim.write(last + 26, m.REG_IRQ_STATUS, 0x4, strb=0x1)
+        cleared = stim.read(last + 29, m.REG_IRQ_STATUS)
         model = self.run_model()
         self.assertEqual([op.data for op in (in_set_cycle, after, kept, cleared)], [0, 0x4, 0x4, 0])
-        self.assertEqual(model.irq_pin()[:3], [(1, last, 0), (last + 1, last + 25, 1), (last + 26, last + 66, 0)])
+        self.assertEqual(model.irq_pin()[:3], [(1, last, 0), (last + 1, last + 27, 1), (last + 28, last + 66, 0)])
 
     def test_masked_bit_keeps_pin_low(self):
         self.stim.write(20, m.REG_IRQ_MASK, 0xB)
@@ -331,7 +331,7 @@ class Interrupts(unittest.TestCase):
         kept = stim.read(last + 2, m.REG_IRQ_STATUS)
         stim.write(last + 10, m.REG_IRQ_STATUS, 0x4, strb=0x1)
         stim.write(last + 66, m.REG_IRQ_STATUS, 0x4, strb=0x1)
-        cleared = stim.read(last + 68, m.REG_IRQ_STATUS)
+        cleared = stim.read(last + 69, m.REG_IRQ_STATUS)
         model = self.run_model()
         self.assertEqual((kept.data, cleared.data), (0x4, 0))
         self.assertEqual(model.irq_pin()[:5], [(1, last, 0), (last + 1, last + 11, 1), (last + 12, last + 66, 0),
@@ -368,7 +368,7 @@ class Interrupts(unittest.TestCase):
         stim.reset(last + 30, 0, 1)
         stim.reset(last + 35, 0, 0)
         after = stim.read(last + 50, m.REG_IRQ_STATUS)
-        mask = stim.read(last + 52, m.REG_IRQ_MASK)
+        mask = stim.read(last + 53, m.REG_IRQ_MASK)
         model = self.run_model()
         self.assertEqual((after.data, mask.data), (0x4, 0))
         self.assertEqual(model.irq_pin()[-1], (last + 31, 700, 0))
@@ -396,17 +396,17 @@ class Interrupts(unittest.TestCase):
         stim.end = 1700
         self.commit(1200, True)
         reads = {setup: stim.read(setup, addr) for setup, addr in (
-            (1202, m.REG_STATUS), (1455, m.REG_STATUS), (1457, m.REG_LAST_CRC),
-            (1459, m.REG_LAST_CRC), (1461, m.REG_STATUS), (1585, m.REG_IRQ_STATUS), (1587, m.REG_STATUS),
-            (1590, m.REG_STATUS), (1592, m.REG_IRQ_STATUS), (1594, m.REG_CNT_APPLIED), (1596, m.LIVE_BASE))}
+            (1203, m.REG_STATUS), (1454, m.REG_STATUS), (1457, m.REG_LAST_CRC),
+            (1460, m.REG_LAST_CRC), (1463, m.REG_STATUS), (1584, m.REG_IRQ_STATUS), (1587, m.REG_STATUS),
+            (1590, m.REG_STATUS), (1593, m.REG_IRQ_STATUS), (1596, m.REG_CNT_APPLIED), (1599, m.LIVE_BASE))}
         model = self.run_model()
         crc = m.words_crc(m.default_words(6))
         self.assertEqual(model.decisions, [(1588, True)])
-        self.assertEqual([reads[c].data for c in (1202, 1455, 1461, 1587, 1590)], [0x15, 0x15, 0x1D, 0x1D, 0x121])
-        self.assertEqual([reads[c].data for c in (1457, 1459)], [0, crc])
-        self.assertEqual([reads[c].data & 0x3 for c in (1585, 1592)], [0, 1])
-        self.assertEqual(reads[1594].data, 1)
-        self.assertEqual(reads[1596].data, m.default_words(6)[0])
+        self.assertEqual([reads[c].data for c in (1203, 1454, 1463, 1587, 1590)], [0x15, 0x15, 0x1D, 0x1D, 0x121])
+        self.assertEqual([reads[c].data for c in (1457, 1460)], [0, crc])
+        self.assertEqual([reads[c].data & 0x3 for c in (1584, 1593)], [0, 1])
+        self.assertEqual(reads[1596].data, 1)
+        self.assertEqual(reads[1599].data, m.default_words(6)[0])
 
     def test_apb_reset_at_the_end_of_the_copy(self):
         # an abort in the last copy cycle leaves LAST_CRC alone, one in the first orbit wait cycle does not

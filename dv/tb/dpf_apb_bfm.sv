@@ -1,4 +1,4 @@
-// APB4 master playing W and RD lines, access phase in the entry's cycle
+// APB4 master playing W and RD lines, access phase from the entry's cycle until pready
 module dpf_apb_bfm #(
     parameter int ADDR_W = 12,
     parameter int READY_LIMIT = 1000
@@ -47,13 +47,25 @@ module dpf_apb_bfm #(
     rdata_seen <= prdata;
   end
 
+  // Idle response
+  // The response flops hold a value only in the access phase, so outside it any other value is an error. The check
+  // starts at the first pready, because before it the flops may not have seen the APB reset.
+  bit response_known = 1'b0;
+
+  always @(posedge clk) begin
+    if (pready === 1'b1) response_known <= 1'b1;
+    if (response_known && !(psel === 1'b1 && penable === 1'b1) &&
+        (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== 32'd0))
+      report($sformatf("pready %b pslverr %b prdata %08h outside an access phase", pready, pslverr, prdata));
+  end
+
   function automatic string add(input int access_cycle, input int line, input bit write,
                                 input logic [ADDR_W-1:0] addr, input logic [31:0] data, input logic [3:0] strb,
                                 input bit check_data, input bit err);
     access_t entry;
     if (access_cycle < 1) return "an APB access phase needs a setup cycle before it";
-    if (accesses.size() > 0 && access_cycle < accesses[$].cycle + 2)
-      return $sformatf("APB access in cycle %0d is less than 2 cycles after the one in cycle %0d", access_cycle,
+    if (accesses.size() > 0 && access_cycle < accesses[$].cycle + 3)
+      return $sformatf("APB access in cycle %0d is less than 3 cycles after the one in cycle %0d", access_cycle,
                        accesses[$].cycle);
     entry.cycle = access_cycle;
     entry.line = line;
@@ -91,6 +103,7 @@ module dpf_apb_bfm #(
   // Setup in this cycle, access from the next one until pready
   task automatic transfer(input access_t entry);
     int waited;
+    bit early;
     bit ready;
     bit good;
     psel = 1'b1;
@@ -102,17 +115,27 @@ module dpf_apb_bfm #(
     pprot = '0;
     next_cycle();
     penable = 1'b1;
-    waited = 0;
-    do begin
+
+    // Decode cycle
+    next_cycle();
+    waited = 1;
+    early = ready_seen === 1'b1;
+
+    // Held until pready, also across an APB reset
+    while (ready_seen !== 1'b1 && waited < READY_LIMIT) begin
       next_cycle();
       waited++;
-    end while (ready_seen !== 1'b1 && waited < READY_LIMIT);
+    end
     ready = ready_seen === 1'b1;
     idle();
 
     checks++;
     good = 1'b1;
-    if (!ready) begin
+    if (early) begin
+      report($sformatf("stim line %0d: %s %03h in cycle %0d: pready in the first access cycle", entry.line,
+                       entry.write ? "write" : "read", entry.addr, entry.cycle));
+      good = 1'b0;
+    end else if (!ready) begin
       report($sformatf("stim line %0d: %s %03h got no pready in %0d cycles", entry.line,
                        entry.write ? "write" : "read", entry.addr, READY_LIMIT));
       good = 1'b0;

@@ -78,11 +78,21 @@ module dpf_config_chk
   end
 
   // APB
-  a_pready :
-  assert property (@(posedge clk) pready == !rst_apb);
+  // Every transfer takes exactly one wait state, and none completes in an APB reset.
+  a_pready_reset :
+  assert property (@(posedge clk) rst_apb |-> !pready);
+
+  a_pready_wait :
+  assert property (@(posedge clk) psel && penable && !$past(psel && penable) |-> !pready);
+
+  a_pready_second :
+  assert property (@(posedge clk) psel && penable && !pready && !rst_apb |=> pready || rst_apb);
+
+  a_pready_access :
+  assert property (@(posedge clk) pready |-> psel && penable && $past(psel && penable && !pready && !rst_apb));
 
   a_pslverr_access :
-  assert property (@(posedge clk) pslverr |-> psel && penable && pready);
+  assert property (@(posedge clk) pslverr && !rst_apb |-> pready);
 
   // Flips and epoch
   a_flip_spacing :

@@ -421,12 +421,12 @@ class Timeline(unittest.TestCase):
         at = sc.commit(boundary - 1 - m.COPY_WORDS - 1, [(m.W_SECTOR_PHI, 5)], exact=True)
         self.assertEqual(sc.commit_plan(at), (at + 1, at + 1 + m.COPY_WORDS, boundary - 1))
         reads = {}
-        for offset in (2, 4, 513, 515):
+        for offset in (3, 6, 513, 516):
             reads[offset] = sc.read(at + offset, m.REG_STATUS, exact=True)
-        crc_before = sc.read(boundary - 5, m.REG_LAST_CRC, exact=True)
-        live = sc.read(boundary - 3, m.LIVE_BASE + 4 * m.W_SECTOR_PHI, exact=True)
-        crc_after = sc.read(boundary + 3, m.REG_LAST_CRC, exact=True)
-        live_after = sc.read(boundary + 5, m.LIVE_BASE + 4 * m.W_SECTOR_PHI, exact=True)
+        crc_before = sc.read(boundary - 7, m.REG_LAST_CRC, exact=True)
+        live = sc.read(boundary - 4, m.LIVE_BASE + 4 * m.W_SECTOR_PHI, exact=True)
+        crc_after = sc.read(boundary + 5, m.REG_LAST_CRC, exact=True)
+        live_after = sc.read(boundary + 8, m.LIVE_BASE + 4 * m.W_SECTOR_PHI, exact=True)
         # one cycle later it waits a whole orbit
         late = sc.commit(boundary + period - m.COPY_WORDS - 1, [(m.W_SECTOR_PHI, 6)], exact=True)
         wait = sc.read(boundary + period + 1, m.REG_STATUS, exact=True)
@@ -438,8 +438,8 @@ class Timeline(unittest.TestCase):
         self.assertEqual(model.decisions[1][0], boundary + 2 * period - 1)
         self.assertEqual(sc.commit_plan(late)[2], boundary + 2 * period - 1)
         phases = {offset: (op.data >> 3) & 3 for offset, op in reads.items()}
-        self.assertEqual(phases, {2: 2, 4: 2, 513: 2, 515: 0})
-        self.assertEqual(reads[515].data >> 8, 1)
+        self.assertEqual(phases, {3: 2, 6: 2, 513: 2, 516: 0})
+        self.assertEqual(reads[516].data >> 8, 1)
         self.assertEqual(crc_before.data, 0)
         self.assertEqual(crc_after.data, m.words_crc(sc.shadow[:m.W_SECTOR_PHI] + [5] +
                                                      sc.shadow[m.W_SECTOR_PHI + 1:]))
@@ -455,7 +455,7 @@ class Timeline(unittest.TestCase):
         header = sc.slot_start(1) + m.HEADER_CYCLE
         before = sc.read(header, m.REG_CNT_EVENTS, exact=True)
         sc.write(header + 66, m.REG_CTRL, 2, exact=True)
-        kept = sc.read(header + 68, m.REG_CNT_EVENTS, exact=True)
+        kept = sc.read(header + 69, m.REG_CNT_EVENTS, exact=True)
         sc.finish()
         run_model(sc)
         self.assertEqual((before.data, kept.data), (1, 1))
@@ -470,7 +470,7 @@ class Timeline(unittest.TestCase):
         first_header = sc.slot_start(0) + 199
         sc.write(first_header, m.REG_IRQ_STATUS, 0x4, exact=True)
         sc.write(sc.slot_start(1) + 200, m.REG_IRQ_STATUS, 0x4, exact=True)
-        after = sc.read(sc.slot_start(1) + 202, m.REG_IRQ_STATUS, exact=True)
+        after = sc.read(sc.slot_start(1) + 203, m.REG_IRQ_STATUS, exact=True)
         at = sc.commit(sc.slot_start(1) + 210, [(m.W_Z0_MAX, 100)])
         sc.reset(at + 100, 0, 1, length=3)
         sc.finish()

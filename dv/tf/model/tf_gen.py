@@ -2,6 +2,7 @@
 """Write the stimulus and expected files of one track finder test scenario."""
 
 import argparse
+import copy
 import os
 import sys
 import zlib
@@ -740,7 +741,7 @@ def resets(sc):
         sc.reset(cycle, core, apb, length)
         after = cycle + length
         # The setup phase may sit in the last reset cycle, so only the access is kept clear of the reset
-        sc.apb_cycles.discard(after - 1)
+        sc.apb_cycles.difference_update(range(after - m.APB_SPACING + 1, after))
         sc.read(after, m.REG_STATUS, exact=True) if k % 2 else sc.write(after, m.REG_IRQ_MASK, 0xF, exact=True)
         link = k % m.N_LAYERS
         if link not in sc.stim.words.get(after, {}):
@@ -763,11 +764,11 @@ LIVE_SECTOR_PHI = m.LIVE_BASE + 4 * m.W_SECTOR_PHI
 
 
 def probe(sc, centre, registers, parity=0, reach=4, first=0):
-    """Reads every other cycle from centre - reach to centre + reach, on the cycles of one parity, taking the
-    registers in turn from registers[first]. Cycles next to another transfer are skipped."""
+    """Reads every third cycle from centre - reach to centre + reach, on the cycles of one phase, taking the
+    registers in turn from registers[first]. Cycles too close to another transfer are skipped."""
     reads = []
     for cycle in range(centre - reach, centre + reach + 1):
-        if (cycle - centre - parity) % 2 or not sc.apb_free(cycle):
+        if (cycle - centre - parity) % m.APB_SPACING or not sc.apb_free(cycle):
             continue
         reads.append(sc.read(cycle, registers[(first + len(reads)) % len(registers)], exact=True))
     return reads
@@ -815,7 +816,7 @@ def commit_phases(sc):
     # copy ends at S - 2, S - 1 and S
     index = 0
     for delta in (-2, -1, 0):
-        for parity, first in ((0, 0), (1, 0), (0, 1), (1, 1)):
+        for parity, first in ((0, 0), (1, 0), (2, 0), (0, 1), (1, 1), (2, 1)):
             good = index % 3 != 2
             boundary = sc.boundary_after(now + m.COPY_WORDS + 20)
             wait = sc.build.orbit_cycles if delta == 0 else 0
@@ -834,7 +835,7 @@ def commit_phases(sc):
             index += 1
 
     # drains that wait for the events of the bank the last flip left
-    for parity in (0, 1):
+    for parity in range(m.APB_SPACING):
         boundary = sc.boundary_after(now + m.COPY_WORDS + 20)
         place(boundary - 1, True)
         at = sc.commit(boundary + 14 + parity, [(m.W_SECTOR_PHI, r.randrange(1024))], exact=True)
@@ -899,7 +900,7 @@ def register_edges(sc):
         probe(sc, learns[-1], [m.REG_STATUS], parity, reach=4)
         probe(sc, sc.slot_start(2), [m.REG_STATUS], parity, reach=3)
         for k in range(count):
-            probe(sc, sc.slot_start(k) + m.HEADER_CYCLE, counters, (k + parity) % 2, reach=3, first=k)
+            probe(sc, sc.slot_start(k) + m.HEADER_CYCLE, counters, (k + parity) % m.APB_SPACING, reach=3, first=k)
         events(count + 4, base)
 
     # first lock and learn, event counters
@@ -907,50 +908,50 @@ def register_edges(sc):
     after_lock(1, 6, 0x1000)
 
     # marker errors and CNT_TIMING around them
-    for k in (6, 7):
+    for k in (6, 7, 8):
         error = sc.slot_start(k) + 30 + k
         sc.marker(error, 1, 0)
-        probe(sc, error, [m.REG_CNT_TIMING], k % 2, reach=3)
+        probe(sc, error, [m.REG_CNT_TIMING], k % m.APB_SPACING, reach=3)
 
     # CLEAR_COUNTERS in, one before and one after the cycle of an event counter increment and a marker error
     clears = []
     for k, offset in ((8, 0), (9, -1), (10, 1)):
         header = sc.slot_start(k) + m.HEADER_CYCLE
         sc.write(header + offset, m.REG_CTRL, 0x2, exact=True)
-        clears.append((sc.read(header + offset + 2, m.REG_CNT_EVENTS, exact=True), int(offset <= 0)))
+        clears.append((sc.read(header + offset + 3, m.REG_CNT_EVENTS, exact=True), int(offset <= 0)))
     error = sc.slot_start(11) + 40
     sc.marker(error, 0, 1)
     sc.write(error, m.REG_CTRL, 0x2, exact=True)
-    clears.append((sc.read(error + 2, m.REG_CNT_TIMING, exact=True), 1))
+    clears.append((sc.read(error + 3, m.REG_CNT_TIMING, exact=True), 1))
     events(14, 0x1000)
 
     # a flip, with CLEAR_COUNTERS in its decision cycle
     at = sc.commit(sc.slot_start(12), [(m.W_SECTOR_PHI, 123)])
     _, _, decision = sc.commit_plan(at)
-    probe(sc, decision - 3, [m.REG_STATUS, LIVE_SECTOR_PHI], 1, reach=1)
+    probe(sc, decision - 3, [m.REG_STATUS, LIVE_SECTOR_PHI], 0, reach=1)
     sc.write(decision, m.REG_CTRL, 0x2, exact=True)
-    probe(sc, decision + 2, [m.REG_STATUS, LIVE_SECTOR_PHI], 0, reach=0)
-    clears.append((sc.read(decision + 4, m.REG_CNT_APPLIED, exact=True), 1))
-    probe(sc, decision + 7, [LIVE_SECTOR_PHI, m.REG_STATUS], 1, reach=1)
+    probe(sc, decision + 3, [m.REG_STATUS, LIVE_SECTOR_PHI], 0, reach=0)
+    clears.append((sc.read(decision + 6, m.REG_CNT_APPLIED, exact=True), 1))
+    probe(sc, decision + 9, [LIVE_SECTOR_PHI, m.REG_STATUS], 0, reach=1)
     events(sc.slot_of(decision) + 4, 0x1000)
 
-    # core reset with reads on even offsets, then the relock
+    # core reset with reads on offsets of 0 modulo 3, then the relock
     start = decision + 300
     sc.reset(start, 1, 0, 6)
-    for offset, addr in ((-2, m.REG_STATUS), (0, m.REG_STATUS), (2, m.REG_LAST_CRC), (4, m.REG_CNT_EVENTS),
-                         (6, m.REG_STATUS), (8, LIVE_SECTOR_PHI), (10, m.REG_CNT_EVENTS), (12, m.REG_LAST_CRC)):
+    for offset, addr in ((-3, m.REG_STATUS), (0, m.REG_STATUS), (3, m.REG_LAST_CRC), (6, m.REG_CNT_EVENTS),
+                         (9, m.REG_STATUS), (12, LIVE_SECTOR_PHI), (15, m.REG_CNT_EVENTS), (18, m.REG_LAST_CRC)):
         sc.read(start + offset, addr, exact=True)
     sc.relock(next_marker(sc, start + 6))
     sent[0] = 0
     after_lock(0, 6, 0x2000)
 
-    # a commit whose decision cycle is the first cycle of a core reset, with reads on odd offsets
+    # a commit whose decision cycle is the first cycle of a core reset, with reads on offsets of 1 modulo 3
     at = sc.commit(sc.slot_start(8), [(m.W_SECTOR_PHI, 321)])
     _, _, decision = sc.commit_plan(at)
     events(sc.slot_of(decision) + 2, 0x2000)
     sc.reset(decision, 1, 0, 4)
-    for offset, addr in ((-3, m.REG_LAST_CRC), (-1, m.REG_STATUS), (1, m.REG_STATUS), (3, m.REG_STATUS),
-                         (5, m.REG_STATUS), (7, m.REG_LAST_CRC), (9, m.REG_CNT_APPLIED), (11, LIVE_SECTOR_PHI)):
+    for offset, addr in ((-5, m.REG_LAST_CRC), (-2, m.REG_STATUS), (1, m.REG_STATUS), (4, m.REG_STATUS),
+                         (7, m.REG_STATUS), (10, m.REG_LAST_CRC), (13, m.REG_CNT_APPLIED), (16, LIVE_SECTOR_PHI)):
         sc.read(decision + offset, addr, exact=True)
     sc.relock(next_marker(sc, decision + 4))
     probe(sc, sc.lock, [m.REG_STATUS], 1, reach=4)
@@ -968,12 +969,290 @@ def register_edges(sc):
     return check
 
 
+def counter_changes(sc, counters):
+    """Cycles from which each counter shows a new value, from a model run of the stimulus as it stands."""
+    trial = copy.deepcopy(sc.stim)
+    trial.end = sc.last_activity + m.HEADER_CYCLE + m.LANE_TRACKS + m.SLOT_CYCLES
+    model = m.Model(trial)
+    model.run()
+    candidates = {event.header_cycle + 1 for event in model.events}
+    candidates |= {cycle + 1 for cycle in model.marker_errors}
+    candidates |= {cycle + 1 for cycle, _ in model.decisions}
+    changes = {}
+    for addr in counters:
+        changes[addr] = [cycle for cycle in sorted(candidates)
+                         if model._counter(addr, cycle) != model._counter(addr, cycle - 1)]
+    return changes
+
+
+def apb_timing(sc):
+    """Transfers at the minimum spacing, reads of every register class whose value changes in their decode or their
+    completion cycle, and rst_apb and rst_core in the decode cycle, in the completion cycle and just before a
+    decode."""
+    sc.start()
+    r = sc.rng
+    gap = m.APB_SPACING
+    sc.write(10, m.REG_IRQ_MASK, 0xF, exact=True)
+    runs = []
+    triplets = []
+    resets = []
+
+    def run_of(accesses):
+        ops = []
+        for access, write, addr, data in accesses:
+            if write:
+                ops.append(sc.write(access, addr, data, exact=True))
+            else:
+                ops.append(sc.read(access, addr, exact=True))
+        runs.append(ops)
+        return ops
+
+    def triplet(addr, change, case):
+        """Reads of addr in the access cycles A - gap, A and A + gap, where the value changes from A (decode) or
+        from A + 1 (completion)."""
+        access = change if case == "decode" else change - 1
+        ops = [sc.read(access + gap * i, addr, exact=True) for i in (-1, 0, 1)]
+        triplets.append((addr, case, change, ops))
+
+    # back-to-back at the minimum spacing: read, write and read of the same register, then constants
+    cycle = 40
+    written = []
+    for addr, value in ((m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, 77), (m.REG_EXPECTED_CRC, 0x1234ABCD),
+                        (m.REG_IRQ_MASK, 0x5)):
+        ops = run_of([(cycle, False, addr, None), (cycle + gap, True, addr, value),
+                      (cycle + 2 * gap, False, addr, None)])
+        written.append((ops, value))
+        cycle += 3 * gap
+    sc.shadow[m.W_SECTOR_PHI] = 77
+    run_of([(cycle + gap * i, write, addr, 0) for i, (write, addr) in enumerate(
+        ((False, m.REG_ID), (False, m.REG_BUILD0), (False, m.REG_BUILD1), (False, m.REG_CTRL), (True, m.REG_ID),
+         (False, m.REG_ID), (True, m.REG_STATUS), (False, m.REG_STATUS), (False, m.REG_IRQ_STATUS),
+         (False, m.REG_IRQ_MASK), (False, LIVE_SECTOR_PHI)))])
+
+    # commits whose copy end and decision fall on reads of LAST_CRC, STATUS, LIVE, IRQ_STATUS and the commit
+    # counters
+    plan = [(True, (m.REG_LAST_CRC, "decode"), (m.REG_STATUS, "decode")),
+            (True, (m.REG_LAST_CRC, "completion"), (m.REG_STATUS, "completion")),
+            (True, (m.REG_STATUS, "decode"), (LIVE_SECTOR_PHI, "decode")),
+            (True, (m.REG_STATUS, "completion"), (LIVE_SECTOR_PHI, "completion")),
+            (True, None, (m.REG_IRQ_STATUS, "decode")),
+            (True, None, (m.REG_IRQ_STATUS, "completion")),
+            (True, None, (m.REG_CNT_APPLIED, "decode")),
+            (True, None, (m.REG_CNT_APPLIED, "completion")),
+            (False, None, (m.REG_CNT_COMMITS_REJECTED, "decode")),
+            (False, None, (m.REG_CNT_COMMITS_REJECTED, "completion"))]
+    decisions = []
+    now = sc.slot_start(2)
+    for index, (good, at_copy, at_decision) in enumerate(plan):
+        boundary = sc.boundary_after(now + m.COPY_WORDS + 500)
+        copy_end = boundary - 200
+        at = sc.commit(copy_end - m.COPY_WORDS - 1, [(m.W_SECTOR_PHI, 100 + 50 * index)], good=good, exact=True)
+        _, planned_copy, decision = sc.commit_plan(at)
+        require(planned_copy == copy_end, "the copy of the COMMIT in cycle %d does not end in cycle %d" %
+                (at, copy_end))
+        decisions.append((decision, good))
+        if at_copy is not None:
+            triplet(at_copy[0], copy_end + 1, at_copy[1])
+        triplet(at_decision[0], decision + 1, at_decision[1])
+        sc.write(decision + 40, m.REG_IRQ_STATUS, m.IRQ_APPLIED | m.IRQ_REJECTED, strb=0x1)
+        now = decision + 60
+
+    # traffic whose events change every counter, and marker errors for CNT_TIMING
+    first = sc.slot_of(now) + 2
+    last = first + 60
+    for k in range(first, last):
+        if k % 4 == 0:
+            layers = pad(sc, sc.physics.event([sc.physics.track(pt_min=3.0) for _ in range(30)]))
+        elif k % 4 == 2:
+            jet = sc.physics.jet(58, pt_min=3.0, pt_max=12.0, charge=1 if k % 8 == 2 else -1, width=0.2)
+            layers = sc.physics.event(jet)
+        else:
+            layers = sc.physics.event([sc.physics.track(pt_min=2.0) for _ in range(3)], noise=2)
+        if k % 3 == 1:
+            layers[(k // 3) % m.N_LAYERS] = None
+        sc.send_event(k, layers, event_id(0x3000, k))
+        if k % 5 == 2 and k % 2:
+            sc.put(sc.slot_start(k) + 50, k % m.N_LAYERS, 1, m.stub_word(*sc.physics.noise_stub(k % m.N_LAYERS)))
+    for k in (first + 10, first + 30):
+        sc.marker(sc.slot_start(k) + 30, 1, 0)
+    counters = sorted(m.EVENT_COUNTERS) + [m.REG_CNT_TIMING]
+    changes = counter_changes(sc, counters)
+    window = range(sc.slot_start(first), sc.slot_start(last) + m.HEADER_CYCLE)
+
+    # counters with the fewest changes take their places first
+    in_window = {addr: [change for change in changes[addr] if change in window] for addr in counters}
+    for addr in sorted(counters, key=lambda addr: len(in_window[addr])):
+        for case in ("decode", "completion"):
+            offset = 0 if case == "decode" else -1
+            spots = [change for change in in_window[addr]
+                     if all(sc.apb_free(change + offset + gap * i) for i in (-1, 0, 1))]
+            require(spots, "no free change of counter %03x for a read in its %s cycle" % (addr, case))
+            triplet(addr, spots[0], case)
+
+    # resets in the decode cycle, in the completion cycle and just before a decode
+    start = sc.slot_start(last) + m.HEADER_CYCLE + 300
+    length = 3
+    cases = [(0, 1, "decode", True, m.REG_IRQ_MASK, 0x9), (0, 1, "decode", False, m.REG_IRQ_MASK, None),
+             (0, 1, "completion", True, m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, 21),
+             (0, 1, "completion", False, m.REG_EXPECTED_CRC, None), (0, 1, "completion", True, m.REG_CTRL, 1),
+             (0, 1, "after", False, m.REG_EXPECTED_CRC, None),
+             (0, 1, "after", True, m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, 22),
+             (1, 0, "decode", False, LIVE_SECTOR_PHI, None), (1, 0, "decode", True, m.REG_CTRL, 1),
+             (1, 0, "completion", False, LIVE_SECTOR_PHI, None), (1, 0, "completion", True, m.REG_CTRL, 1),
+             (1, 0, "after", False, LIVE_SECTOR_PHI, None), (1, 0, "after", False, m.REG_CNT_EVENTS, None)]
+    for core, apb, case, write, addr, data in cases:
+        access = start
+        pulse = {"decode": access, "completion": access + 1, "after": access - length}[case]
+        sc.write(start - 30, m.REG_EXPECTED_CRC, r.getrandbits(32))
+        op = sc.write(access, addr, data, exact=True) if write else sc.read(access, addr, exact=True)
+        sc.reset(pulse, core, apb, length)
+        resets.append((core, case, op, access, pulse + length))
+        start += 2000 if core else 400
+    sc.finish()
+
+    def check(model):
+        for ops in runs:
+            for op in ops:
+                require(op.decodes == [op.cycle] and op.done == op.cycle + 1,
+                        "the transfer in cycle %d was decoded in %s and completed in %s" %
+                        (op.cycle, op.decodes, op.done))
+            for before, after in zip(ops, ops[1:]):
+                require(after.cycle - before.cycle == gap, "transfers in cycles %d and %d are not back to back" %
+                        (before.cycle, after.cycle))
+        for (before, write, after), value in written:
+            require(after.data == value and before.data != value,
+                    "read after write of %03x gives %s, written %08x" % (write.addr, after.data, value))
+        for addr, case, change, ops in triplets:
+            values = [op.data for op in ops]
+            if case == "decode":
+                happened = values[0] != values[1] == values[2]
+            else:
+                happened = values[0] == values[1] != values[2]
+            require(happened and not any(op.err for op in ops),
+                    "%03x around its change in cycle %d reads %s, planned a change in the %s cycle" %
+                    (addr, change, values, case))
+        decided = dict(model.decisions)
+        for decision, good in decisions:
+            require(decided.get(decision) == good, "no commit decided in cycle %d" % decision)
+        for core, case, op, access, release in resets:
+            if core:
+                planned = [access]
+            elif case == "decode":
+                planned = [release]
+            elif case == "completion":
+                planned = [access, release]
+            else:
+                planned = [access]
+            require(op.decodes == planned and op.done == planned[-1] + 1,
+                    "the transfer in cycle %d was decoded in %s, planned %s" % (access, op.decodes, planned))
+            if core:
+                require(op.err == int(case == "decode"), "the transfer in cycle %d with rst_core in its %s cycle "
+                        "gives pslverr %d" % (access, case, op.err))
+
+
+def stub_overrun(sc):
+    """Frames of 65 stubs on one link at a time, whose last stub is past the 64 that a link takes, with headers
+    counting 65 and 64 and a clean slot after each, then late frames of 64 stubs that run past the deadline."""
+    sc.start()
+    k = 0
+    overruns = []
+    for index in range(2 * m.N_LAYERS):
+        link = index % m.N_LAYERS
+        ident = event_id(0x7C00, k)
+        layers = pad(sc, sc.physics.event([sc.physics.track(pt_min=3.0) for _ in range(3)], noise=2))
+        for other in range(m.N_LAYERS):
+            if other != link:
+                sc.send(k, other, layers[other], ident)
+        words = layers[link] + [m.stub_word(*sc.physics.noise_stub(link))]
+        sc.send(k, link, words, ident, count=(65, 64)[index // m.N_LAYERS])
+        overruns.append((k, link))
+        k += 1
+        sc.send_event(k, sc.physics.event([sc.physics.track()], noise=2), event_id(0x7C00, k))
+        k += 1
+
+    # late headers whose rejected frames of 64 stubs run past the deadline, the link silent in the next slot
+    late = []
+    for link in (0, 3):
+        ident = event_id(0x7C00, k)
+        layers = pad(sc, sc.physics.event([sc.physics.track(pt_min=3.0)], noise=2))
+        for other in range(m.N_LAYERS):
+            if other != link:
+                sc.send(k, other, layers[other], ident)
+        sc.send(k, link, layers[link], ident, offset=20)
+        late.append((k, link))
+        layers = sc.physics.event([sc.physics.track()], noise=2)
+        layers[link] = None
+        sc.send_event(k + 1, layers, event_id(0x7C00, k + 1))
+        sc.send_event(k + 2, sc.physics.event([sc.physics.track()], noise=2), event_id(0x7C00, k + 2))
+        k += 3
+    sc.read_counters(sc.slot_start(k) + 40)
+    sc.finish()
+
+    def check(model):
+        events = {e.start: e for e in output(model)}
+        for k, link in overruns:
+            event = events.get(sc.slot_start(k))
+            require(event is not None, "overrun event %d not output" % k)
+            require(len(event.stubs[link]) == m.MAX_LINK_OBJ, "link %d kept %d stubs" % (link, len(event.stubs[link])))
+            require(event.dropped == 1 and event.long[link], "stub 65 of link %d not dropped as planned" % link)
+        for k, link in late:
+            event, after = events.get(sc.slot_start(k)), events.get(sc.slot_start(k + 1))
+            require(event is not None and after is not None, "late frame events %d and %d not output" % (k, k + 1))
+            cut = m.DEADLINE - 20
+            require(event.dropped == cut and not event.stubs[link],
+                    "late frame of link %d dropped %d stubs, planned %d" % (link, event.dropped, cut))
+            require(after.dropped == m.MAX_LINK_OBJ - cut and after.misaligned[link],
+                    "stubs of link %d past the deadline not dropped as strays" % link)
+    return check
+
+
+def config_limits(sc):
+    """min_layers below 4 and above 6, then a kr large enough that the bending term of the inner and outer layers
+    saturates, written one byte at a time, each under traffic."""
+    sc.start()
+    plans = [[(m.W_CONTROL, 0x103)], [(m.W_CONTROL, 0x107)], [(m.W_CONTROL, 0x105)]]
+    k = 0
+    cycle = sc.slot_start(0)
+    for index, words in enumerate(plans):
+        if index == 2:
+            for strobe in (0x1, 0x2):
+                cycle = sc.shadow_write(cycle, m.W_KR, 0xFFFF, strb=strobe).cycle + 3
+            require(sc.shadow[m.W_KR] == 0xFFFF, "kr not written by its bytes")
+        at = sc.commit(cycle, words)
+        boundary = sc.apply_boundary(at)
+        require(boundary is not None, "commit boundary open")
+        first = sc.slot_after(boundary)
+        while k < first + 6:
+            tracks = [sc.physics.track(pt_min=3.0) for _ in range(4)]
+            sc.send_event(k, sc.physics.event(tracks, noise=4), event_id(0x7D00, k))
+            k += 1
+        cycle = sc.commit_done(at)
+    sc.finish()
+
+    def check(model):
+        def layer_counts(event):
+            return [sum(1 for h, _, _ in cell if h) for column in event.result.hough.cells for cell in column]
+
+        epochs = {n: [e for e in output(model) if e.epoch == n] for n in (1, 2, 3)}
+        require(all(epochs.values()), "an epoch has no event")
+        require(any(3 in layer_counts(e) for e in epochs[1]), "no cell of three layers under min_layers 3")
+        require(sum(sum(e.result.counts["candidates"]) for e in epochs[1]) > 0, "no candidate under min_layers 3")
+        require(sum(sum(e.result.counts["candidates"]) for e in epochs[2]) > 0, "no candidate under min_layers 7")
+        r_t = m.decode(tuple(m.default_words(sc.build.n_qpt))).r_t
+        saturated = [stub for e in epochs[3] for layer in e.stubs for stub in layer
+                     if m.sat16((0xFFFF * (stub.r - r_t)) >> 10) != (0xFFFF * (stub.r - r_t)) >> 10]
+        require(saturated, "no bending term saturated")
+    return check
+
+
 SCENARIOS = {f.__name__: f for f in (full_occupancy, full_tracks, empty, single_tracks, pileup, dense_jets, edges,
                                      cell_three, residual_ties, cell_edge_fit, cuts_exact, link_errors, id_learning,
                                      marker_errors, commit_bad_crc, commit_races, resets, commit_phases,
-                                     register_edges)}
+                                     register_edges, apb_timing)}
 for part in "abcdefgh":
     SCENARIOS["commits_" + part] = commits
+SCENARIOS["stub_overrun"] = stub_overrun
+SCENARIOS["config_limits"] = config_limits
 
 
 def main():

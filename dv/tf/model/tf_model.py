@@ -26,6 +26,7 @@ CHI2_TERM_MAX = (1 << 20) - 1
 
 # Schedule, cycles from the slot start S
 BX_CYCLES = stimulus.BX_CYCLES
+APB_SPACING = stimulus.APB_SPACING
 SLOT_BX = 6
 SLOT_CYCLES = 66
 LINK_WINDOW = 16
@@ -717,11 +718,7 @@ class Model(regs.TimingSteps, regs.CommitSteps):
         resets = sorted(stim.resets)
         reset_index = 0
         core = apb_rst = None
-        apb_by_cycle = {}
-        for op in stim.apb:
-            if op.cycle in apb_by_cycle or op.cycle - 1 in apb_by_cycle or op.cycle + 1 in apb_by_cycle:
-                raise ValueError("APB transfers too close at cycle %d" % op.cycle)
-            apb_by_cycle[op.cycle] = op
+        transfers = regs.Transfers(stim.apb)
         self.core_rises = []
         previous_core = 0
         for cycle in range(stim.end + 1):
@@ -740,10 +737,8 @@ class Model(regs.TimingSteps, regs.CommitSteps):
             self.irq_set = 0
             self.mask_write = None
 
-            op = apb_by_cycle.get(cycle)
+            op = transfers.decode(cycle, apb_rst)
             if op is not None:
-                if apb_rst:
-                    raise ValueError("APB access in cycle %d while rst_apb is high" % cycle)
                 self._apb(op, cycle, core)
 
             if apb_rst:
@@ -757,6 +752,7 @@ class Model(regs.TimingSteps, regs.CommitSteps):
 
             self._irq_edge(cycle, core, apb_rst)
 
+        transfers.check_done()
         self.core_rises.append(stim.end + 1)
         for event in self.events:
             cut = self.core_rises[bisect.bisect_right(self.core_rises, event.start)]

@@ -23,7 +23,7 @@ NAME.exp. For example:
     model = sc.run("/work/build_M/tests", "example")
 
 Cycles are absolute. slot_start(k) is the start S of the k-th processed slot after the lock that start() sets up.
-APB transfers are kept at least two cycles apart and moved later when a cycle is taken, unless exact=True.
+APB transfers are kept at least three cycles apart and moved later when a cycle is taken, unless exact=True.
 commit_plan() gives the drain end, the copy end and the decision cycle of a COMMIT from the commits the scenario
 has made, so a scenario can place reads and resets on any phase of a commit.
 """
@@ -266,7 +266,7 @@ class Scenario:
     # APB
 
     def apb_free(self, cycle):
-        return not any(c in self.apb_cycles for c in (cycle - 1, cycle, cycle + 1))
+        return not any(abs(c - cycle) < m.APB_SPACING for c in self.apb_cycles)
 
     def _free(self, cycle, exact):
         while not self.apb_free(cycle):
@@ -317,13 +317,13 @@ class Scenario:
         in cycle and the writes before it. A bad commit gets a CRC with one bit flipped. Returns the COMMIT
         access cycle."""
         if exact:
-            cycle -= 2 * (len(words) + 1)
+            cycle -= m.APB_SPACING * (len(words) + 1)
         for index, value in words:
-            cycle = self.shadow_write(cycle, index, value, exact=exact).cycle + 2
+            cycle = self.shadow_write(cycle, index, value, exact=exact).cycle + m.APB_SPACING
         crc = m.words_crc(self.shadow)
         if not good:
             crc ^= 1 << self.rng.randrange(32)
-        cycle = self.write(cycle, m.REG_EXPECTED_CRC, crc, exact=exact).cycle + 2
+        cycle = self.write(cycle, m.REG_EXPECTED_CRC, crc, exact=exact).cycle + m.APB_SPACING
         op = self.write(cycle, m.REG_CTRL, 1, exact=exact)
         if good:
             self.flips.append((op.cycle, self.apply_boundary(op.cycle)))
@@ -335,12 +335,12 @@ class Scenario:
 
     def read_counters(self, cycle):
         for addr in sorted(m.EVENT_COUNTERS) + [m.REG_CNT_TIMING, m.REG_CNT_APPLIED, m.REG_CNT_COMMITS_REJECTED]:
-            cycle = self.read(cycle, addr).cycle + 2
+            cycle = self.read(cycle, addr).cycle + m.APB_SPACING
         return cycle
 
     def read_ids(self, cycle):
         for addr in (m.REG_ID, m.REG_BUILD0, m.REG_BUILD1, m.REG_STATUS):
-            cycle = self.read(cycle, addr).cycle + 2
+            cycle = self.read(cycle, addr).cycle + m.APB_SPACING
         return cycle
 
     # links

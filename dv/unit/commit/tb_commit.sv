@@ -178,6 +178,7 @@ module tb_commit
   event_t events[$];
   int inflight[2];
   int last_busy[2];
+  bit busy_before[2];
   int last_done = -10;
   int slots_seen = 0;
 
@@ -199,6 +200,7 @@ module tb_commit
     int pick;
     event_t ev;
     #1;
+    for (int b = 0; b < 2; b++) busy_before[b] = inflight[b] > 0;
     tim.slot_start = 1'b0;
     tim.orbit_pre = 1'b0;
     tim.marker_err = 1'b0;
@@ -262,7 +264,6 @@ module tb_commit
   int copy_changes = 0;
 
   always @(negedge clk) begin
-    if (pready !== !rst_apb) fail($sformatf("pready %b with rst_apb %b", pready, rst_apb));
     if (!rst_core && !previous_reset) begin
       if (cfg.active_bank !== previous_active || cfg.epoch !== previous_epoch) begin
         if (!(tim.slot_start && boundary_now)) fail("active bank or epoch changed outside an orbit boundary");
@@ -277,7 +278,9 @@ module tb_commit
         if (cfg.bank[b] !== previous_bank[b]) begin
           if (b == int'(previous_active)) fail($sformatf("active bank %0d written", b));
           else if (!commit_open) fail($sformatf("bank %0d written with no commit open", b));
-          else if (last_busy[b] >= cycle - 1)
+          // An event that starts in the cycle after the write does not count, because a copy that ends in S - 1
+          // writes the bank that the event at S takes.
+          else if (busy_before[b])
             fail($sformatf("bank %0d written while %0d of its events are in flight", b, inflight[b]));
           copy_changes++;
         end
@@ -288,6 +291,26 @@ module tb_commit
     previous_active = cfg.active_bank;
     previous_epoch = cfg.epoch;
     previous_reset = rst_core;
+  end
+
+  // Expected APB response
+  // A transfer is decoded in the first cycle of its access phase without rst_apb and completes in the next one unless
+  // rst_apb is high there. The response flops may still hold a value in the first cycle of an APB reset.
+  bit decoded_q = 1'b0;
+  int responses = 0;
+
+  always @(negedge clk) begin
+    bit in_access;
+    bit ready_want;
+    in_access = psel === 1'b1 && penable === 1'b1;
+    ready_want = in_access && decoded_q && rst_apb === 1'b0;
+    if (pready !== ready_want)
+      fail($sformatf("pready %b, expected %b (access %b, decoded before %b, rst_apb %b)", pready, ready_want, in_access,
+                     decoded_q, rst_apb));
+    else if (!ready_want && rst_apb === 1'b0 && (pslverr !== 1'b0 || prdata !== '0))
+      fail($sformatf("pslverr %b prdata %08x outside a completion cycle", pslverr, prdata));
+    else responses++;
+    decoded_q = in_access && !ready_want && rst_apb === 1'b0;
   end
 
   // APB master
@@ -309,7 +332,11 @@ module tb_commit
     #1;
     penable = 1'b1;
     @(negedge clk);
-    if (pready !== 1'b1) fail($sformatf("pready low in access to %03x", addr));
+    if (pready !== 1'b0) fail($sformatf("pready high in the first access cycle to %03x", addr));
+    @(posedge clk);
+    #1;
+    @(negedge clk);
+    if (pready !== 1'b1) fail($sformatf("pready low in the second access cycle to %03x", addr));
     rdata = prdata;
     rerr = pslverr;
     @(posedge clk);
@@ -318,6 +345,63 @@ module tb_commit
     penable = 1'b0;
     pwrite = 1'b0;
   endtask
+
+  // Transfer with the level of rst_apb and rst_core given for each access cycle (bit 0 first), held until pready.
+  // Returns the access cycle of pready, counted from 0.
+  task automatic apb_held(input bit write, input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                          input logic [7:0] apb_levels, input logic [7:0] core_levels, output int ready_at);
+    ready_at = -1;
+    @(posedge clk);
+    #1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'($urandom);
+    pstrb = 4'hf;
+    for (int i = 0; i < 16 && ready_at < 0; i++) begin
+      @(posedge clk);
+      #1;
+      penable = 1'b1;
+      rst_apb = i < 8 ? apb_levels[i] : 1'b0;
+      rst_core = i < 8 ? core_levels[i] : 1'b0;
+      @(negedge clk);
+      if (pready === 1'b1) begin
+        ready_at = i;
+        rdata = prdata;
+        rerr = pslverr;
+      end
+    end
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    rst_apb = 1'b0;
+    rst_core = 1'b0;
+  endtask
+
+  // Access cycle of pready by the rule of the wait state
+  function automatic int ready_cycle(input logic [7:0] apb_levels);
+    bit decoded;
+    bit in_reset;
+    decoded = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      in_reset = i < 8 && apb_levels[i];
+      if (decoded && !in_reset) return i;
+      decoded = !in_reset;
+    end
+    return -1;
+  endfunction
+
+  function automatic void expect_held(input string what, input int ready_at, input logic [7:0] apb_levels,
+                                      input bit err, input logic [31:0] data);
+    if (ready_at != ready_cycle(apb_levels))
+      fail($sformatf("%s: pready in access cycle %0d, expected %0d", what, ready_at, ready_cycle(apb_levels)));
+    else if (rerr !== err || rdata !== data)
+      fail($sformatf("%s: pslverr %b prdata %08x, expected %b %08x", what, rerr, rdata, err, data));
+    else passed++;
+  endfunction
 
   task automatic wr(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data, input bit err = 1'b0,
                     input logic [3:0] strb = 4'hf);
@@ -409,7 +493,7 @@ module tb_commit
     phase3_at = -1;
     last_phase = 2'd1;
     wr(REG_CTRL, 32'h1);
-    commit_cycle = cycle - 1;
+    commit_cycle = cycle - 2;
   endtask
 
   // One STATUS poll while a commit is open, returns the phase (0 once it has ended)
@@ -424,9 +508,9 @@ module tb_commit
       if (phase == 2'd0) fail("STATUS pending with phase idle");
       if (phase < last_phase) fail($sformatf("phase went back from %0d to %0d", last_phase, phase));
       if (busy && phase != 2'd1) fail($sformatf("phase %0d while events of bank %0d are in flight", phase, !m_bank));
-      if (phase == 2'd3 && cycle - 1 < drain_zero() + COPY_CYCLES)
-        fail($sformatf("orbit wait %0d cycles after the drain ended", cycle - 1 - drain_zero()));
-      if (phase == 2'd3 && phase3_at < 0) phase3_at = cycle - 1;
+      if (phase == 2'd3 && cycle - 2 < drain_zero() + COPY_CYCLES)
+        fail($sformatf("orbit wait %0d cycles after the drain ended", cycle - 2 - drain_zero()));
+      if (phase == 2'd3 && phase3_at < 0) phase3_at = cycle - 2;
       last_phase = phase;
       if (rdata[ST_EPOCH_LSB+:8] !== m_epoch || rdata[ST_ACTIVE_BANK] !== m_bank)
         fail($sformatf("STATUS %08x during commit, expected bank %b epoch %0d", rdata, m_bank, m_epoch));
@@ -457,7 +541,7 @@ module tb_commit
     end_seen = -1;
     for (int n = 0; n < 2000 && end_seen < 0; n++) begin
       poll(phase, pending);
-      if (!pending) end_seen = cycle - 1;
+      if (!pending) end_seen = cycle - 2;
       else idle(3);
     end
     if (end_seen < 0) begin
@@ -558,6 +642,10 @@ module tb_commit
     rst_core = 1'b0;
     penable = 1'b1;
     @(negedge clk);
+    if (pready !== 1'b0) fail("pready in the first cycle after rst_core");
+    @(posedge clk);
+    #1;
+    @(negedge clk);
     if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== m_shadow[2])
       fail($sformatf("access in the first cycle after rst_core: ready %b err %b data %08x, expected %08x", pready,
                      pslverr, prdata, m_shadow[2]));
@@ -607,6 +695,10 @@ module tb_commit
     #1;
     rst_apb = 1'b0;
     penable = 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b0) fail("pready in the first cycle after rst_apb");
+    @(posedge clk);
+    #1;
     @(negedge clk);
     if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== BLOCK_ID)
       fail($sformatf("access in the first cycle after rst_apb: ready %b err %b data %08x", pready, pslverr,
@@ -735,6 +827,50 @@ module tb_commit
     hold_all = 1'b0;
   endtask
 
+  // Resets in the decode and the completion cycle of a transfer
+  task automatic test_wait_resets();
+    int ready_at;
+    logic [31:0] value;
+
+    // rst_apb in the decode cycle holds the write until after the reset
+    value = 32'h5A5A_0001;
+    apb_held(1'b1, REG_EXPECTED_CRC, value, 8'b0000_0001, 8'h00, ready_at);
+    expect_held("EXPECTED_CRC write, rst_apb in its decode cycle", ready_at, 8'b0000_0001, 1'b0, 32'h0);
+    m_shadow = default_words;
+    m_expected_crc = value;
+    m_mask = '0;
+    rd(REG_EXPECTED_CRC, value);
+
+    // rst_apb in the completion cycle, the read is decoded again after it and sees the cleared register
+    apb_held(1'b0, REG_EXPECTED_CRC, '0, 8'b0000_0110, 8'h00, ready_at);
+    expect_held("EXPECTED_CRC read, rst_apb in its completion cycle", ready_at, 8'b0000_0110, 1'b0, 32'h0);
+    m_expected_crc = '0;
+
+    // rst_apb in the completion cycle of a write, which takes effect again after the reset
+    apb_held(1'b1, REG_IRQ_MASK, 32'h3, 8'b0000_0010, 8'h00, ready_at);
+    expect_held("IRQ_MASK write, rst_apb in its completion cycle", ready_at, 8'b0000_0010, 1'b0, 32'h0);
+    m_mask = 4'h3;
+    rd(REG_IRQ_MASK, 32'h3);
+    rd(REG_EXPECTED_CRC, 32'h0);
+
+    // rst_core from the completion cycle leaves the response decided before it
+    apb_held(1'b0, LIVE_BASE + 12'd4, '0, 8'h00, 8'b0000_0110, ready_at);
+    expect_held("LIVE read, rst_core from its completion cycle", ready_at, 8'h00, 1'b0, m_live[1]);
+    after_core_reset();
+
+    // rst_core in the decode cycle gives the core-domain error
+    apb_held(1'b0, LIVE_BASE + 12'd4, '0, 8'h00, 8'b0000_0001, ready_at);
+    expect_held("LIVE read, rst_core in its decode cycle", ready_at, 8'h00, 1'b1, 32'h0);
+    apb_held(1'b0, REG_CNT_APPLIED, '0, 8'h00, 8'b0000_0001, ready_at);
+    expect_held("CNT_APPLIED read, rst_core in its decode cycle", ready_at, 8'h00, 1'b1, 32'h0);
+
+    start_timing(30);
+    idle(100);
+    check_quiet("resets in the wait state");
+    check_live(1'b0);
+    check_shadow(1'b0);
+  endtask
+
   // IRQ_STATUS W1C, with the clear swept across the cycle the link error bit is set
   task automatic test_irq();
     int done_cycle;
@@ -819,6 +955,7 @@ module tb_commit
     commit(3, 1'b1);
     test_irq();
     test_clear();
+    test_wait_resets();
     hold_done = 1'b1;
     commit(8, 1'b0);
     core_reset_in(5, 2'd1);
@@ -835,7 +972,8 @@ module tb_commit
     commit(12, 1'b1);
 
     for (number = 16; number < images.size(); number++) commit(number, number % 10 == 0);
-    $display("%0d passed, %0d failed", passed, failed);
+    $display("%0d passed, %0d failed, %0d cycles of the APB response checked", passed, failed, responses);
+    if (responses == 0) fail("no APB response checked");
     if (failed != 0) $fatal(1, "tb_commit failed");
     $finish;
   end
