@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# SymbiYosys jobs in formal/ (all, or the ones named after OUT), every one must end in PASS
+# SymbiYosys and eqy jobs in formal/ (all, or the ones named after OUT), every one must end in PASS
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -7,9 +7,11 @@ export TMPDIR=${TMPDIR:-/tmp}
 out=$(realpath -m "${1:-$root/build/formal}")
 shift $(($# > 0 ? 1 : 0))
 limit=${FORMAL_TIMEOUT:-300}
+# An eqy job runs its partitions one at a time, so that the formal step keeps to one core in CI
+eqy_limit=${EQY_TIMEOUT:-1200}
 summary=$out/summary.txt
 
-for tool in sby yosys yosys-abc; do
+for tool in sby eqy yosys yosys-abc; do
   command -v "$tool" >/dev/null || {
     echo "ERROR: $tool not found" >&2
     exit 1
@@ -21,10 +23,14 @@ rm -f "$summary"
 if [ $# -gt 0 ]; then
   jobs=()
   for name in "$@"; do
-    jobs+=("$root/formal/$name.sby")
+    if [ -f "$root/formal/$name.eqy" ]; then
+      jobs+=("$root/formal/$name.eqy")
+    else
+      jobs+=("$root/formal/$name.sby")
+    fi
   done
 else
-  jobs=("$root"/formal/*.sby)
+  jobs=("$root"/formal/*.sby "$root"/formal/*.eqy)
 fi
 for job in "${jobs[@]}"; do
   [ -f "$job" ] || {
@@ -34,17 +40,31 @@ for job in "${jobs[@]}"; do
 done
 
 failed=0
-cd "$root/formal"
 for job in "${jobs[@]}"; do
-  name=$(basename "$job" .sby)
-  mode=$(awk '$1 == "mode" { print $2 }' "$job")
-  depth=$(awk '$1 == "depth" { print $2 }' "$job")
-  engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$job")
   start=$(date +%s)
-  timeout "$limit" sby -f -d "$out/$name" "$job" >"$out/$name.log" 2>&1
-  status=$?
+  if [[ $job == *.eqy ]]; then
+    # eqy jobs name their files from the repository root
+    name=$(basename "$job" .eqy)
+    mode=equiv
+    depth=
+    engine=$(awk '$1 == "engine" { $1 = ""; sub(/^ /, ""); print; exit }' "$job")
+    (cd "$root" && timeout "$eqy_limit" eqy -f -j 1 -d "$out/$name" "$job") >"$out/$name.log" 2>&1
+    status=$?
+    # eqy leaves its result as a file named after it
+    result=
+    for word in PASS FAIL UNKNOWN ERROR TIMEOUT; do
+      [ -f "$out/$name/$word" ] && result=$word
+    done
+  else
+    name=$(basename "$job" .sby)
+    mode=$(awk '$1 == "mode" { print $2 }' "$job")
+    depth=$(awk '$1 == "depth" { print $2 }' "$job")
+    engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$job")
+    (cd "$root/formal" && timeout "$limit" sby -f -d "$out/$name" "$job") >"$out/$name.log" 2>&1
+    status=$?
+    result=$(cat "$out/$name/status" 2>/dev/null | awk '{ print $1 }')
+  fi
   seconds=$(($(date +%s) - start))
-  result=$(cat "$out/$name/status" 2>/dev/null | awk '{ print $1 }')
   [ "$status" -eq 124 ] && result=TIMEOUT
   [ -n "$result" ] || result=ERROR
   if [ "$status" -ne 0 ] || [ "$result" != PASS ]; then

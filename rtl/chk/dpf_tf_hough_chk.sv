@@ -4,6 +4,7 @@ module dpf_tf_hough_chk
   import dpf_tf_pkg::*;
 #(
     parameter int unsigned N_QPT = 16,
+    parameter int unsigned N_PHI = 32,
     parameter int unsigned SLOTS = 3,
     parameter int unsigned AGE_W = 8,
     parameter int unsigned AGE_READ_SETUP = 69
@@ -21,6 +22,7 @@ module dpf_tf_hough_chk
     input logic fill_clear,
     input logic fill_buffer,
     input logic [N_QPT-1:0] read_buffers,
+    input logic [N_PHI-1:0] read_rows[N_QPT],
     input logic [N_LANES-1:0] cand_valid
 );
 
@@ -96,6 +98,24 @@ module dpf_tf_hough_chk
   a_read_copies :
   assert property (@(posedge clk) disable iff (rst) read_buffers == '0 || read_buffers == '1);
 
+  // The readout reads the locked buffer, and its candidate bits hold from the threshold cycle to the last read
+  logic [N_QPT*N_PHI-1:0] rows_flat;
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_QPT; c++) begin
+      rows_flat[N_PHI*c+:N_PHI] = read_rows[c];
+    end
+  end
+
+  a_read_locked :
+  assert property (@(posedge clk) disable iff (rst) locked[0] || locked[1] |-> locked[read_buffer]);
+
+  a_rows_stable :
+  assert property (@(posedge clk) disable iff (rst) locked[read_buffer] && !threshold[read_buffer] |->
+                   rows_flat == $past(
+      rows_flat
+  ));
+
   // A candidate on cand was read from the read buffer in the cycle before
   a_read_write :
   assert property (@(posedge clk) disable iff (rst) |cand_valid |-> !read_written_q && read_buffer_q == read_buffer);
@@ -104,6 +124,7 @@ endmodule
 
 bind dpf_tf_front dpf_tf_hough_chk #(
     .N_QPT(N_QPT),
+    .N_PHI(N_PHI),
     .SLOTS(SLOTS),
     .AGE_W(AGE_W),
     .AGE_READ_SETUP(AGE_READ_SETUP)
@@ -119,5 +140,6 @@ bind dpf_tf_front dpf_tf_hough_chk #(
     .fill_clear(fill_clear_q),
     .fill_buffer(fill_buffer_q),
     .read_buffers(read_buffer_q),
+    .read_rows(column_rows),
     .cand_valid({cand1.valid, cand0.valid})
 );

@@ -11,7 +11,12 @@ module dpf_tf_output_chk
     input logic track_kept,
     input logic track_rejected,
     input logic track_duplicate,
+    input logic [63:0] track_word,
     input logic counting,
+    input logic closing,
+    input logic [TRACKS_W-1:0] kept,
+    input logic [TRACKS_W-1:0] rejected,
+    input logic [TRACKS_W-1:0] duplicates,
 
     input logic write_enable,
     input logic read_enable,
@@ -21,9 +26,7 @@ module dpf_tf_output_chk
     input logic frame_start,
     input logic out_valid,
     input logic out_eoe,
-    /* verilator lint_off UNUSED */  // only the type and count fields of a header are checked
     input logic [63:0] out_data
-    /* verilator lint_on UNUSED */
 );
 
   localparam int unsigned HEADER_DELAY = HEADER_CYCLE - READOUT_START - FIT_LAT;
@@ -149,6 +152,87 @@ module dpf_tf_output_chk
   a_eoe_valid :
   assert property (@(posedge clk) disable iff (rst) out_eoe |-> out_valid);
 
+  // Shadow of the FIFO
+  // Every written word is kept with its cycle until a track word leaves the link, which must be the oldest one,
+  // so words leave in the order written, none is lost or repeated, and none waits past its header.
+  localparam int unsigned SHADOW_W = $clog2(OUT_FIFO_DEPTH);
+
+  logic [63:0] shadow_q[OUT_FIFO_DEPTH];
+  logic [STAMP_W-1:0] written_q[OUT_FIFO_DEPTH];
+  logic [SHADOW_W-1:0] shadow_in_q;
+  logic [SHADOW_W-1:0] shadow_out_q;
+  logic [OCCUPANCY_W-1:0] shadow_count_q;
+  logic leaving;
+
+  assign leaving = out_valid && !header;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      shadow_in_q <= '0;
+      shadow_out_q <= '0;
+      shadow_count_q <= '0;
+    end else begin
+      if (write_enable) shadow_in_q <= shadow_in_q + 1'b1;
+      if (leaving) shadow_out_q <= shadow_out_q + 1'b1;
+      shadow_count_q <= shadow_count_q + OCCUPANCY_W'(write_enable) - OCCUPANCY_W'(leaving);
+    end
+    if (write_enable) begin
+      shadow_q[shadow_in_q]  <= track_word;
+      written_q[shadow_in_q] <= now_q;
+    end
+  end
+
+  a_word_order :
+  assert property (@(posedge clk) disable iff (rst) leaving |->
+                   shadow_count_q != '0 && out_data == shadow_q[shadow_out_q]);
+
+  a_word_leaves :
+  assert property (@(posedge clk) disable iff (rst) shadow_count_q != '0 |->
+                   now_q - written_q[shadow_out_q] <= STAMP_W'(HEADER_DELAY + 1));
+
+  // Lane counts, one per fitted result of the window
+  logic [31:0] kept_q;
+  logic [31:0] rejected_q;
+  logic [31:0] duplicates_q;
+  logic [31:0] results_q;
+  logic [31:0] kept_now;
+  logic [31:0] rejected_now;
+  logic [31:0] duplicates_now;
+  logic [31:0] results_now;
+
+  assign kept_now = (track_start ? 0 : kept_q) + 32'(counting && track_kept);
+  assign rejected_now = (track_start ? 0 : rejected_q) + 32'(counting && track_rejected);
+  assign duplicates_now = (track_start ? 0 : duplicates_q) + 32'(counting && track_duplicate);
+  assign results_now = (track_start ? 0 : results_q) + 32'(counting && track_valid);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      kept_q <= 0;
+      rejected_q <= 0;
+      duplicates_q <= 0;
+      results_q <= 0;
+    end else begin
+      results_q <= results_now;
+      kept_q <= kept_now;
+      rejected_q <= rejected_now;
+      duplicates_q <= duplicates_now;
+    end
+  end
+
+  a_lane_counts :
+  assert property (@(posedge clk) disable iff (rst) closing |=> 32'(kept) == $past(
+      kept_now
+  ) && 32'(rejected) == $past(
+      rejected_now
+  ) && 32'(duplicates) == $past(
+      duplicates_now
+  ));
+
+  a_lane_balance :
+  assert property (@(posedge clk) disable iff (rst) closing |=> 32'(kept) + 32'(rejected) + 32'(duplicates) == $past(
+      results_now
+  ));
+
 endmodule
 
 bind dpf_tf_output dpf_tf_output_chk u_output_chk (
@@ -159,7 +243,12 @@ bind dpf_tf_output dpf_tf_output_chk u_output_chk (
     .track_kept(track.kept),
     .track_rejected(track.rejected),
     .track_duplicate(track.duplicate),
+    .track_word(track.word),
     .counting(counting),
+    .closing(closing),
+    .kept(kept),
+    .rejected(rejected),
+    .duplicates(duplicates),
     .write_enable(write_enable),
     .read_enable(read_enable),
     .write_ptr(write_ptr_q),

@@ -11,6 +11,8 @@ module dpf_tf_readout_chk
     input logic rst,
 
     input logic init,
+    input logic [N_PHI-1:0] rows[N_COLUMNS],
+    input logic [N_COLUMNS-1:0] nonempty,
     input logic [N_COLUMNS-1:0] select,
     input logic start,
     input logic valid,
@@ -94,6 +96,73 @@ module dpf_tf_readout_chk
   a_count_in_time :
   assert property (@(posedge clk) disable iff (rst) window_q && since_start_q == SENT_W'(LANE_TRACKS) |-> count_seen_q);
 
+  // Walk reference
+  // Walk index k and row w make bit N_PHI k + w of the lane's candidate bits as they stood at init, so the
+  // specified order is ascending bit order, and each candidate must be the lowest bit above the one before it.
+  localparam int unsigned BITS = N_COLUMNS * N_PHI;
+  localparam int unsigned HOLD = LANE_TRACKS + 1;
+
+  logic [BITS-1:0] rows_now;
+  logic [BITS-1:0] held_q;
+  logic [SENT_W-1:0] hold_q;
+  logic [31:0] last_q;
+  logic [31:0] key;
+  logic [BITS-1:0] next_bit;
+  logic [31:0] next_key;
+
+  always_comb begin
+    for (int unsigned k = 0; k < N_COLUMNS; k++) begin
+      rows_now[N_PHI*k+:N_PHI] = rows[k];
+    end
+    key = 32'(walk) * N_PHI + 32'(row);
+    next_bit = '0;
+    next_key = '0;
+    for (int b = BITS - 1; b >= 0; b--) begin
+      if (held_q[b] && (sent_now == '0 || b > last_q)) begin
+        next_bit = '0;
+        next_bit[b] = 1'b1;
+        next_key = b;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_q <= '0;
+    end else if (init) begin
+      hold_q <= SENT_W'(HOLD);
+    end else if (hold_q != '0) begin
+      hold_q <= hold_q - 1'b1;
+    end
+    if (init) held_q <= rows_now;
+    if (valid) last_q <= key;
+  end
+
+  // The readout reads the rows at init and at each column change, so they must hold while it walks
+  a_rows_held :
+  assert property (@(posedge clk) disable iff (rst) hold_q != '0 |-> rows_now == held_q);
+
+  logic [N_COLUMNS-1:0] rows_any;
+
+  always_comb begin
+    for (int unsigned k = 0; k < N_COLUMNS; k++) begin
+      rows_any[k] = |rows[k];
+    end
+  end
+
+  a_nonempty :
+  assert property (@(posedge clk) disable iff (rst) init || hold_q != '0 |-> nonempty == rows_any);
+
+  a_walk_next :
+  assert property (@(posedge clk) disable iff (rst) valid |-> next_bit != '0 && key == next_key);
+
+  a_walk_complete :
+  assert property (@(posedge clk) disable iff (rst) (start || window_q) && !valid && sent_now < SENT_W'(LANE_TRACKS)
+                   |-> next_bit == '0);
+
+  a_count_value :
+  assert property (@(posedge clk) disable iff (rst) count_valid |-> 32'(count) == $countones(held_q));
+
 endmodule
 
 bind dpf_tf_readout dpf_tf_readout_chk #(
@@ -105,6 +174,8 @@ bind dpf_tf_readout dpf_tf_readout_chk #(
     .clk(clk),
     .rst(rst),
     .init(init),
+    .rows(rows),
+    .nonempty(nonempty),
     .select(select),
     .start(cand.start),
     .valid(cand.valid),

@@ -30,11 +30,16 @@ so every flop except `current_valid_q` is exposed as an output, and so is `emit`
 proves this by k-induction at depth 3. The job fails on M02 and M14, which change reset values that do reach the
 ports.
 
-M29 is proved by `formal/tf_mutant_M29.eqy` on `dpf_tf_format`, which takes about 200 s with two jobs and so is
-not part of `make formal`. Run it from the repository root:
+M29 is proved by `formal/tf_mutant_M29.eqy` on `dpf_tf_format`, which `make formal` runs after the SymbiYosys jobs.
+`scripts/run_formal.sh` starts it from the repository root with one partition at a time (`eqy -j 1`) and a limit of
+1,200 s (`EQY_TIMEOUT`), and the job passes only when eqy reports the designs equivalent. It took 347 s of processor
+time that way (517 s on the loaded build machine), against about 200 s of wall-clock time with two jobs. We run it
+inside `make formal` rather than from a target of its own because CI already runs the formal step on one core of its
+own beside coverage and mutants, so the proof lengthens that step without taking a core from them, while a separate
+target would need a core of its own or a place after them. To run it alone:
 
 ```
-eqy -f -j 2 -d build/formal/tf_mutant_M29 formal/tf_mutant_M29.eqy
+scripts/run_formal.sh build/formal tf_mutant_M29
 ```
 
 The gate copy is written to `build/mutant_gates/M29`. All 150 partitions go to the `sby` strategy with the
@@ -45,5 +50,5 @@ and the `$ge` of gate. The same job with M24 planted instead fails on the partit
 M07 and M28 are waived in `tf_waivers.csv` with the argument from the RTL. An eqy run on `dpf_tf_front` did not get
 through partitioning, because `read_slang` flattens the stub store and Hough array into 181,000 cells.
 
-`tf_proved.txt` lists the proved rows with the tool of each proof, and `make mutants` hands it to the report, which
-counts a survivor in that list as proved equivalent. The M29 proof itself runs only by hand, with the command above.
+`tf_proved.txt` lists the proved rows with the job of each proof, and `make mutants` hands it to the report, which
+counts a survivor in that list as proved equivalent and names the job.
