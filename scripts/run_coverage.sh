@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Line, branch and cover point coverage of the default build over every top-level scenario
+# Line, branch and cover point coverage of the default build over every top-level scenario, then of the track
+# finder in the folder tf below the output
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -49,7 +50,7 @@ fi
 if [ $stale -eq 1 ]; then
   echo "coverage: building r${regions}_t${tracks}"
   verilator --binary --timing --assert -O2 -j "${BUILD_JOBS:-0}" \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og" \
     --coverage-line --coverage-user \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module dpf_tb_top \
@@ -123,6 +124,11 @@ python3 dv/coverage/report.py --data "$out/merged.dat" --exclusions "$exclusions
 report=$?
 cat "$summary"
 if [ "$failed" -ne 0 ]; then
-  fail "a scenario failed, coverage is incomplete"
+  echo "ERROR: a scenario failed, coverage is incomplete" >&2
+  report=1
 fi
+
+# Track finder
+echo
+scripts/run_tf_coverage.sh "$out/tf" || report=1
 exit "$report"

@@ -59,6 +59,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--cover-file", default="dv/coverage/dpf_cover.sv")
+    parser.add_argument("--title", default="Coverage of the default build (6 regions, 24 tracks, ORBIT_BX 72)")
+    parser.add_argument("--shared-filelist", help="file list of the other block, whose units are counted apart")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--tests", type=int, default=0)
     parser.add_argument("--failed-tests", type=int, default=0)
@@ -67,6 +69,10 @@ def main():
 
     with open(args.filelist) as handle:
         rtl = [line.strip() for line in handle if line.strip().endswith(".sv")]
+    shared = set()
+    if args.shared_filelist:
+        with open(args.shared_filelist) as handle:
+            shared = {line.strip() for line in handle if line.strip().endswith(".sv")} & set(rtl)
     rules = parse_exclusions(args.exclusions)
     points = parse_points(args.data)
     if not points:
@@ -109,7 +115,7 @@ def main():
         return 100.0 * hit / total if total else 100.0
 
     lines = []
-    lines.append("Coverage of the default build (6 regions, 24 tracks, ORBIT_BX 72), %d scenarios" % args.tests)
+    lines.append("%s, %d scenarios" % (args.title, args.tests))
     lines.append("")
     lines.append("%-28s %15s %15s" % ("file", "lines", "branches"))
     totals = {"v_line": [0, 0], "v_branch": [0, 0]}
@@ -130,6 +136,13 @@ def main():
     total = totals["v_line"][1] + totals["v_branch"][1]
     overall = percent(hit, total)
     lines.append("%-28s %15s" % ("lines and branches", "%4d/%-4d %5.1f%%" % (hit, total, overall)))
+    if shared:
+        # Units of both blocks count in each block's total, from that block's own runs only
+        for label, group in (("own units", [f for f in rtl if f not in shared]), ("shared units", sorted(shared))):
+            part_hit = sum(stats[f][kind][0] for f in group for kind in ("v_line", "v_branch"))
+            part_total = sum(stats[f][kind][1] for f in group for kind in ("v_line", "v_branch"))
+            lines.append("%-28s %15s" % (label, "%4d/%-4d %5.1f%%" % (part_hit, part_total,
+                                                                     percent(part_hit, part_total))))
 
     lines.append("")
     lines.append("Cover points")
