@@ -53,12 +53,13 @@ weight:
 test:
 	scripts/run_tests.sh $(BUILD)
 
-# Dahlia-PF's table, then the track finder's; both run even when the first fails
+# Dahlia-PF's table, then the track finder's; both run even when the first fails. The baselines run in
+# the test build folder, whose builds they share.
 mutants:
 	status=0; \
-	scripts/run_mutants.sh $(BUILD)/mutants || status=1; \
+	MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants || status=1; \
 	MUTANT_TABLE=mutants/tf_table.csv MUTANT_WAIVERS=mutants/tf_waivers.csv MUTANT_PROVED=mutants/tf_proved.txt \
-	  scripts/run_mutants.sh $(BUILD)/mutants_tf || status=1; \
+	  MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants_tf || status=1; \
 	exit $$status
 
 # Full default build, or one unit of syn/config.mk with UNIT=name

@@ -24,9 +24,14 @@ verilator --cc --exe --main --timing --assert -O2 \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
   --top-module "$top" "$@" --Mdir "$dir/obj" -o "$dir/V$top" >"$dir/build.log" 2>&1 || failed
 
-# The generated C++ is compiled without optimization: it builds several times faster and the tests are
-# short, so the slower simulation costs less than the build would
-make_args=(-C "$dir/obj" -f "V$top.mk" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+# The generated C++ is compiled with -O0 unless SIM_OPT asks for more. Make does not see a change of
+# flags, so the objects go when the level changes.
+opt=${SIM_OPT:--O0}
+if [ "$(cat "$dir/obj/opt" 2>/dev/null)" != "$opt" ]; then
+  rm -f "$dir"/obj/*.gch "$dir"/obj/*.o "$dir"/obj/*.a "$dir/V$top"
+  echo "$opt" >"$dir/obj/opt"
+fi
+make_args=(-C "$dir/obj" -f "V$top.mk" OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL="$opt")
 if ! make -q "${make_args[@]}" >/dev/null 2>&1; then
   # Files emptied below must be made again before anything is compiled or linked against them
   find "$dir/obj" -maxdepth 1 \( -name '*.gch' -o -name '*.o' -o -name '*.a' \) -size 0 -delete

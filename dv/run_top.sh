@@ -32,8 +32,12 @@ binary=$build_root/sim/$size/Vdpf_tb_top
 # A gate-level netlist has none of the modules that the checkers bind to, so CHK_F may be set empty
 rtl_list=${RTL_F:-rtl/dpf.f}
 chk_list=${CHK_F-rtl/dpf_chk.f}
-dv/build_sim.sh "$build_root/sim/$size" dpf_tb_top -GN_REGIONS="$regions" -GN_TRK="$tracks" \
-  -GORBIT_BX="$orbit_bx" -f "$rtl_list" ${chk_list:+-f "$chk_list"} -f dv/tb/dpf_tb.f
+# A top level is compiled with -Og, which builds in little more time than -O0 but simulates several times
+# faster. A netlist stays at -O0, where it compiles fastest.
+opt=-Og
+[ -z "${RTL_F:-}" ] || opt=-O0
+SIM_OPT=${SIM_OPT:-$opt} dv/build_sim.sh "$build_root/sim/$size" dpf_tb_top -GN_REGIONS="$regions" \
+  -GN_TRK="$tracks" -GORBIT_BX="$orbit_bx" -f "$rtl_list" ${chk_list:+-f "$chk_list"} -f dv/tb/dpf_tb.f
 
 result=0
 for name in "$@"; do

@@ -27,14 +27,19 @@ if [ $# -eq 0 ]; then
   find "$out" -mindepth 2 -maxdepth 2 -name outcome -delete
 fi
 
-# Test command of a table entry, run from the root of a copy
+# The baseline builds the unchanged testbenches, so it runs in the build folder of make test where one is
+# given. Verilator finds the snapshot's sources identical to the ones that folder was built from, and the
+# baseline then builds nothing.
+base_build=$(realpath -m "${MUTANT_BASE_BUILD:-$out/base/build}")
+
+# Test command of a table entry, run from the root of a copy: TEST BUILD_DIR
 test_command() {
   case $1 in
     top:*) echo "dv/run_top.sh 6 24 ${1#top:}" ;;
     unit:*) echo "dv/unit/run_unit.sh ${1#unit:} 6 24" ;;
     tf:*) echo "dv/tf/run_tf.sh 16 32 64 ${1#tf:}" ;;
-    tfunit:front) echo "dv/tf/unit/front/run.sh build 16 32 64" ;;
-    tfunit:fit) echo "dv/tf/unit/fit/run.sh build 16 32" ;;
+    tfunit:front) echo "dv/tf/unit/front/run.sh $2 16 32 64" ;;
+    tfunit:fit) echo "dv/tf/unit/fit/run.sh $2 16 32" ;;
     *) return 1 ;;
   esac
 }
@@ -44,7 +49,8 @@ run_one() {
   local key=$1 test=$2 copy=$3
   local dir=$out/${key//:/-}
   local log=$dir/test.log
-  local start status result command
+  local start status result command build=$copy/build
+  [[ $key != base:* ]] || build=$base_build
   start=$(date +%s)
   mkdir -p "$dir"
   rm -f "$dir/outcome"
@@ -73,7 +79,7 @@ run_one() {
     fi
   fi
 
-  command=$(test_command "$test") || {
+  command=$(test_command "$test" "$build") || {
     echo "ERROR: unknown test $test" >"$log"
     finish "error"
     return
@@ -85,7 +91,7 @@ run_one() {
   fi
 
   # shellcheck disable=SC2086
-  (cd "$copy" && BUILD_DIR=$copy/build BUILD_JOBS=$build_jobs SORTER_SIZES="6 24" \
+  (cd "$copy" && BUILD_DIR=$build BUILD_JOBS=$build_jobs \
     timeout -k 60 "$limit" $command) >"$log" 2>&1
   status=$?
 
@@ -115,7 +121,7 @@ run_one() {
   finish "$result"
 }
 export -f run_one test_command
-export out table limit build_jobs
+export out table limit build_jobs base_build
 
 # Snapshot of the design, so that an edit during the run reaches neither the baseline nor a mutant
 rm -rf "$out/base"

@@ -30,8 +30,13 @@ binary=$build_root/tf/sim/$size/Vtf_tb_top
 # A gate-level netlist has none of the modules that the checkers bind to, so CHK_F may be set empty
 chk_list=${CHK_F-rtl/dpf_tf_chk.f}
 
-dv/build_sim.sh "$build_root/tf/sim/$size" tf_tb_top -GN_QPT="$n_qpt" -GN_PHI="$n_phi" \
-  -GN_STUBS="$n_stubs" -GORBIT_BX="$orbit_bx" -f "${RTL_F:-rtl/dpf_tf.f}" ${chk_list:+-f "$chk_list"} -f dv/tf/tb/tf_tb.f
+# A top level is compiled with -Og, which builds in little more time than -O0 but simulates several times
+# faster. A netlist stays at -O0, where it compiles fastest.
+opt=-Og
+[ -z "${RTL_F:-}" ] || opt=-O0
+SIM_OPT=${SIM_OPT:-$opt} dv/build_sim.sh "$build_root/tf/sim/$size" tf_tb_top -GN_QPT="$n_qpt" \
+  -GN_PHI="$n_phi" -GN_STUBS="$n_stubs" -GORBIT_BX="$orbit_bx" -f "${RTL_F:-rtl/dpf_tf.f}" \
+  ${chk_list:+-f "$chk_list"} -f dv/tf/tb/tf_tb.f
 
 result=0
 for name in "$@"; do

@@ -25,7 +25,8 @@ mkdir -p "$work"
 sources=("$bench_dir/tb_$bench.sv")
 [ ! -f "$bench_dir/files.f" ] || sources=(-f "$bench_dir/files.f")
 
-dv/build_sim.sh "$work" "tb_$bench" -GN_REGIONS="$regions" -GN_TRK="$tracks" \
+# Compiled with -Og like the top levels, since the commit engine's bench runs for a minute at -O0
+SIM_OPT=${SIM_OPT:--Og} dv/build_sim.sh "$work" "tb_$bench" -GN_REGIONS="$regions" -GN_TRK="$tracks" \
   -f rtl/dpf.f -f rtl/dpf_chk.f "${sources[@]}"
 
 # The commit engine's generator takes no track count and writes one data file

@@ -119,6 +119,15 @@ unit benches, and the track finder's builds from `dv/tf/tf_tests.txt` run in the
 `build/results/`. Single cases run by hand, for example `dv/run_top.sh 6 24 commits`, `dv/unit/run_unit.sh sorter 9
 32`, `dv/tf/run_tf.sh 16 32 64 dense_jets` or `dv/tf/unit/front/run.sh build 16 32 64`.
 
+In `.ci/run`, lint, test, coverage and mutants each take all `JOBS` cores, and elab and formal run beside them on
+the same cores. A mutant's build takes the objects that its change leaves alone from the compiler cache, so it costs
+little more than Verilator's own run.
+
+Top-level testbench builds and Dahlia-PF's unit benches compile Verilator's C++ with `-Og`, which takes little
+longer than `-O0` but simulates several times faster. The track finder's unit benches and chain test run for seconds
+only and use `-O0`, as do netlist builds. `SIM_OPT` sets the level by hand, for example `SIM_OPT=-O1 dv/run_top.sh 6
+24 commits`.
+
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks |
