@@ -72,11 +72,17 @@ PNR_UNITS ?= crc32 deskew_fifo region_sorter region_route vertex timing link_rx 
 pnr:
 	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
 
-# Gate-level checks of the netlist from make synth
-GL_NETLIST ?= $(BUILD)/synth/results/asap7/dpf_top/base/1_2_yosys.v
+# Gate-level checks of the netlist from make synth, Dahlia-PF's or with BLOCK=tf the track finder's (UNIT=tf_top)
+BLOCK ?= dpf
+gl_design_dpf = dpf_top
+gl_design_tf = tf_top
+gl_work_dpf = $(BUILD)/gl
+gl_work_tf = $(BUILD)/gl_tf
+GL_NETLIST ?= $(BUILD)/synth/results/asap7/$(gl_design_$(BLOCK))/base/1_2_yosys.v
 
 gl:
-	dv/gl/run_gl.sh $(GL_NETLIST) $(BUILD)/gl
+	@test -n "$(gl_work_$(BLOCK))" || { echo "ERROR: BLOCK must be dpf or tf"; exit 2; }
+	BLOCK=$(BLOCK) dv/gl/run_gl.sh $(GL_NETLIST) $(gl_work_$(BLOCK))
 
 clean:
 	rm -rf $(BUILD)

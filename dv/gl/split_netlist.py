@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Split a hierarchical dpf_top netlist into one file per module, for the gate-level runner."""
+"""Split a hierarchical netlist into one file per module, for the gate-level runner."""
 import argparse
 import pathlib
 import re
@@ -7,19 +7,22 @@ import re
 # Yosys names a unit module after its instance (\dpf_linker_dist$dpf_top.u_linker...), so every such name
 # becomes the unit name and a number, which Yosys scripts and file names take as they are
 ESCAPED = re.compile(r"\\(dpf_\w+)\$\S* ")
-INSTANCE = re.compile(r"^  (dpf_\w+) ")
+INSTANCE = re.compile(r"^  (\w+) +\S+ +\($")
+CELL = re.compile(r"_ASAP7_75t_[RLS]$")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
     parser.add_argument("out")
+    parser.add_argument("--top", default="dpf_top")
+    parser.add_argument("--macro", action="append", default=[], help="macro with a simulation model, may repeat")
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
 
     plain = {}
-    children = {}
+    instances = {}
     lines = []
     module = None
     with open(args.netlist) as netlist:
@@ -30,24 +33,34 @@ def main():
                 line = line[: match.start()] + name + " " + line[match.end() :]
             if line.startswith("module "):
                 module = re.match(r"module (\w+)", line).group(1)
-                children[module] = []
+                instances[module] = []
                 lines = []
             if module is None:
                 continue
             lines.append(line)
             instance = INSTANCE.match(line)
             if instance:
-                children[module].append(instance.group(1))
+                instances[module].append(instance.group(1))
             if line.startswith("endmodule"):
                 (out / f"{module}.v").write_text("".join(lines))
                 module = None
 
-    if "dpf_top" not in children:
-        raise SystemExit(f"no module dpf_top in {args.netlist}")
+    if args.top not in instances:
+        raise SystemExit(f"no module {args.top} in {args.netlist}")
 
-    # One line per module: the module, then the modules it instantiates
+    # Anything else instantiated must be a platform cell, or the conversion would leave it undefined
+    children = {}
+    for module, names in instances.items():
+        children[module] = []
+        for name in dict.fromkeys(names):
+            if name in instances or name in args.macro:
+                children[module].append(name)
+            elif not CELL.search(name):
+                raise SystemExit(f"{module} instantiates {name}, which is neither a module, a cell nor a macro")
+
+    # One line per module: the module, then the modules and macros it instantiates
     for module, names in children.items():
-        print(module, *dict.fromkeys(names))
+        print(module, *names)
 
 
 if __name__ == "__main__":
