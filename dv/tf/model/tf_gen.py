@@ -1148,6 +1148,7 @@ def apb_timing(sc):
             if core:
                 require(op.err == int(case == "decode"), "the transfer in cycle %d with rst_core in its %s cycle "
                         "gives pslverr %d" % (access, case, op.err))
+    return check
 
 
 def stub_overrun(sc):
