@@ -107,6 +107,35 @@ unit_tf_config = dpf_tf_config_flat N_QPT 16 N_PHI 32 N_STUBS 64 ORBIT_BX 3564
 list_tf_config = rtl/dpf_tf.f
 wrap_tf_config = syn/wrap/dpf_tf_config_flat.sv
 
+# Track finder units for layout
+# The whole stub store is past 40,000 cells even at 16 stubs, so one layer stands for the six identical ones. Its
+# wrapper ties the other layers off, which synthesis removes only with the hierarchy flattened.
+unit_tf_stub_store_layer = dpf_tf_stub_store_layer_flat N_STUBS 16
+list_tf_stub_store_layer = rtl/dpf_tf.f
+wrap_tf_stub_store_layer = syn/wrap/dpf_tf_stub_store_layer_flat.sv
+hierarchical_tf_stub_store_layer = 0
+# The fit lane by its stages and the configuration's register file and commit engine at the track finder's
+# parameters. All but the formatter are past 40,000 cells and have no size parameter that shrinks them, so they
+# are synthesized for their figures and not laid out.
+unit_tf_fit_residual = dpf_tf_fit_residual_flat N_QPT 16 N_PHI 32
+list_tf_fit_residual = rtl/dpf_tf.f
+wrap_tf_fit_residual = syn/wrap/dpf_tf_fit_residual_flat.sv
+unit_tf_fit_solve = dpf_tf_fit_solve_flat N_QPT 16 N_PHI 32
+list_tf_fit_solve = rtl/dpf_tf.f
+wrap_tf_fit_solve = syn/wrap/dpf_tf_fit_solve_flat.sv
+unit_tf_fit_chi2 = dpf_tf_fit_chi2_flat N_QPT 16 N_PHI 32
+list_tf_fit_chi2 = rtl/dpf_tf.f
+wrap_tf_fit_chi2 = syn/wrap/dpf_tf_fit_chi2_flat.sv
+unit_tf_format = dpf_tf_format_flat QC_STAGE 10
+list_tf_format = rtl/dpf_tf.f
+wrap_tf_format = syn/wrap/dpf_tf_format_flat.sv
+unit_tf_apb_regs = dpf_tf_apb_regs_flat N_QPT 16 N_PHI 32 N_STUBS 64 ORBIT_BX 3564
+list_tf_apb_regs = rtl/dpf_tf.f
+wrap_tf_apb_regs = syn/wrap/dpf_tf_apb_regs_flat.sv
+unit_tf_commit_engine = dpf_tf_commit_engine_flat N_QPT 16
+list_tf_commit_engine = rtl/dpf_tf.f
+wrap_tf_commit_engine = syn/wrap/dpf_tf_commit_engine_flat.sv
+
 ifneq ($(UNIT),)
   ifeq ($(unit_$(UNIT)),)
     $(error unknown UNIT $(UNIT))
@@ -124,6 +153,9 @@ ifneq ($(UNIT),)
   endif
   ifneq ($(density_$(UNIT)),)
     export PLACE_DENSITY = $(density_$(UNIT))
+  endif
+  ifneq ($(hierarchical_$(UNIT)),)
+    export SYNTH_HIERARCHICAL = $(hierarchical_$(UNIT))
   endif
   ifneq ($(macros_$(UNIT)),)
     export SYNTH_SLANG_ARGS = -D DPF_ASAP7_MACROS

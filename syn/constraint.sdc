@@ -46,11 +46,25 @@ set reset_inputs [port_group {rst rst_core rst_apb}]
 set unit_inputs [delete_from_list [all_inputs] \
   [concat [get_ports -quiet clk] $link_inputs $apb_inputs $reset_inputs]]
 
-foreach group {link_inputs apb_inputs reset_inputs unit_inputs} {
+# Launch clock of the unit inputs
+# In the block the unit inputs come from flops on the same clock tree as the unit's own flops. A unit laid out alone
+# therefore launches them from a virtual clock with the insertion delay of its clock tree, because from the ideal
+# edge its bare port-to-flop paths miss hold by that delay. We use one figure for every unit, 175 ps, the smallest
+# BC insertion delay of the output formatter's tree. It must be source latency, because the flow drops network
+# latency once the clock is propagated. The block's top-level ports stay on clk.
+set unit_latency 175
+set unit_clock clk
+if {[llength $unit_inputs] > 0 && [llength [get_ports -quiet clk]] > 0} {
+  create_clock -name clk_unit -period $clk_period
+  set_clock_latency -source $unit_latency [get_clocks clk_unit]
+  set unit_clock clk_unit
+}
+
+foreach {group clock} [list link_inputs clk apb_inputs clk reset_inputs clk unit_inputs $unit_clock] {
   set ports [set $group]
   if {[llength $ports] > 0} {
-    set_input_delay -max $in_max -clock clk $ports
-    set_input_delay -min $in_min -clock clk $ports
+    set_input_delay -max $in_max -clock $clock $ports
+    set_input_delay -min $in_min -clock $clock $ports
     set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $ports
   }
 }

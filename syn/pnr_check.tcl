@@ -17,6 +17,21 @@ foreach corner $::env(CORNERS) {
   puts [format "slack %s hold %.1f" $corner [sta::worst_slack -min -corner $corner]]
 }
 
+# Clock tree insertion delay per corner, to compare with the launch latency of the unit inputs
+if {[llength [get_ports -quiet clk]] > 0} {
+  foreach corner $::env(CORNERS) {
+    sta::redirect_string_begin
+    report_clock_latency -clocks clk -scenes $corner -digits 1
+    set text [sta::redirect_string_end]
+    if {![regexp {\n\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency\n} $text -> low high]} {
+      error "no clock tree latency for corner $corner"
+    }
+    puts [format "latency %s %.1f %.1f" $corner $low $high]
+  }
+} else {
+  puts "latency none"
+}
+
 # Signal nets with two or more pins and no wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {

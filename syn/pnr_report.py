@@ -37,9 +37,17 @@ def read_check(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     slack = {}
+    latency = {}
     unrouted = None
     for line in path.read_text().splitlines():
-        if line.startswith("slack "):
+        if line.startswith("latency "):
+            if line == "latency none":
+                continue
+            found = re.fullmatch(r"latency (\w+) (-?\d+\.\d+) (-?\d+\.\d+)", line)
+            if not found:
+                raise ReportError(f"cannot parse '{line}' in {path}")
+            latency[found[1]] = (float(found[2]), float(found[3]))
+        elif line.startswith("slack "):
             found = re.fullmatch(r"slack (\w+) (setup|hold) (-?\d+\.\d+)", line)
             if not found:
                 raise ReportError(f"cannot parse '{line}' in {path}")
@@ -57,7 +65,7 @@ def read_check(path):
                 raise ReportError(f"no {check} slack for corner {corner} in {path}")
     if unrouted is None:
         raise ReportError(f"no unrouted net count in {path}")
-    return slack, unrouted
+    return slack, unrouted, latency
 
 
 def read_time(path):
@@ -91,13 +99,14 @@ def unit_results(work, unit):
     logs = work / unit / "logs" / base
     finish = read_json(logs / "6_report.json")
     route = read_json(logs / "5_2_route.json")
-    slack, unrouted = read_check(logs / "pnr_check.log")
+    slack, unrouted, latency = read_check(logs / "pnr_check.log")
     seconds, memory = read_time(work / unit / "time.txt")
     return {
         "synth cells": read_synth_cells(work / unit / "reports" / base / "synth_stat.txt"),
         "cells": metric(finish, "finish__design__instance__count__stdcell", logs / "6_report.json"),
         "area": metric(finish, "finish__design__instance__area__stdcell", logs / "6_report.json"),
         "slack": slack,
+        "latency": latency,
         "drc": metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json"),
         "unrouted": unrouted,
         "minutes": seconds / 60,
@@ -118,14 +127,23 @@ def failures(result):
     return missed
 
 
+def tree_text(latency, corner):
+    if corner not in latency:
+        return "-"
+    low, high = latency[corner]
+    return f"{low:.1f}-{high:.1f}"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", type=Path, help="folder holding one flow work folder per unit")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
+    # The clock tree latency is shown beside the result and is not a pass criterion. Layouts checked before it was
+    # reported show a dash.
     header = ("unit", "synth cells", "cells", "area um2", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted",
-              "minutes", "peak GB", "result")
+              "minutes", "peak GB", "BC tree", "result")
     rows = []
     failed = 0
     for unit in args.units:
@@ -142,7 +160,7 @@ def main():
                      f"{slack[('WC', 'setup')]:.1f}", f"{slack[('WC', 'hold')]:.1f}",
                      f"{slack[('BC', 'setup')]:.1f}", f"{slack[('BC', 'hold')]:.1f}",
                      str(result["drc"]), str(result["unrouted"]), f"{result['minutes']:.1f}",
-                     f"{result['memory']:.2f}", "FAIL" if missed else "pass"))
+                     f"{result['memory']:.2f}", tree_text(result["latency"], "BC"), "FAIL" if missed else "pass"))
         if missed:
             print(f"{unit}: FAIL {', '.join(missed)}", file=sys.stderr)
             failed += 1
