@@ -343,7 +343,7 @@ Exclusions are listed in ``dv/coverage/tf_exclusions.txt``:
 
    * - Point
      - Reason
-   * - ``dpf_apb_regs.sv`` line 76
+   * - ``dpf_apb_regs.sv`` line 77
      - counter saturation needs 2^32 counts
    * - ``dpf_commit_engine.sv`` line 111
      - the default arm of the phase case, because the four phases fill the 2-bit code
@@ -419,6 +419,24 @@ fit stages and the out-of-range arm of the stub store read. Verilator 5.052 neve
 calls), so these arms are shown as missed whatever the stimulus. The fill's bending term does saturate under
 ``config_limits``. The last one is the out-of-range counter read of the APB register file, which the address decode
 never lets through.
+
+Gate-level checks
+-----------------
+
+``make gl BLOCK=tf`` runs Dahlia-PF's two gate-level checks, with the same runner, on the netlist that
+``make synth UNIT=tf_top`` writes for the default build. The first is the ``full_occupancy`` scenario with the
+top-level testbench and the model's expected events, run at an ``ORBIT_BX`` of 3564 because the netlist has no
+parameters. Every cell is replaced by its Liberty function, and each unit under the top becomes a protected library.
+The front is too large for one library, so its own cells are built with the top, and the stub store, each Hough
+column, edge unit and readout lane become libraries of their own. The output FIFOs are the platform's register file
+macro, which is simulated with a model that registers the read data on the read clock, as the RTL's array does. In
+Icarus the model also makes a word unknown when its write enable or address is unknown.
+
+The second check starts the netlist from X in Icarus with the platform's cell models, holds both resets for 8 cycles
+and checks ``out_valid``, ``out_eoe``, ``status_valid``, ``pready``, ``pslverr`` and ``irq`` for 400 cycles with
+idle inputs. It then starts the bunch crossing and orbit markers and checks the same outputs for 400 more cycles,
+in which empty events pass through every unit and their headers and event statuses leave. Any X or Z on one of them
+fails the check.
 
 Design review tests
 -------------------
