@@ -29,3 +29,45 @@ foreach unit [lsort [dict keys $units]] {
 puts "failing endpoints [llength $failing]"
 puts "flops [llength [all_registers -edge_triggered]]"
 puts "cells [llength [get_cells -hierarchical -filter is_hierarchical==0 *]]"
+
+# Worst path between units
+# The netlist is flat here, so a unit is the first two levels of a cell's name with generate indices folded, and a
+# port is a unit of its own. Each endpoint gives its worst path only, so a pair shows the paths that are worst at
+# their endpoint.
+proc unit_of {name} {
+  set parts [split $name "/"]
+  set levels [expr {[llength $parts] - 2}]
+  if {[llength $parts] < 2} {
+    return port
+  } elseif {$levels < 1} {
+    return top
+  }
+  regsub -all {\[[0-9]+\]} [join [lrange $parts 0 [expr {min(1, $levels - 1)}]] "/"] {[]} unit
+  return $unit
+}
+
+set pair_slack [dict create]
+set pair_path [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 400000 -endpoint_path_count 1 -slack_max 1000] {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  set pair "[unit_of $start] -> [unit_of $end]"
+  if {[unit_of $start] eq [unit_of $end]} {
+    continue
+  }
+  set slack [get_property $path slack]
+  if {![dict exists $pair_slack $pair] || $slack < [dict get $pair_slack $pair]} {
+    dict set pair_slack $pair $slack
+    dict set pair_path $pair "$start -> $end"
+  }
+}
+foreach pair [lsort [dict keys $pair_slack]] {
+  puts [format "between %s slack %.1f (%s)" $pair [dict get $pair_slack $pair] [dict get $pair_path $pair]]
+}
+
+# The track finder's front drives the read buffer select of every Hough column
+set selects [get_cells -quiet -hierarchical *read_buffer_q*]
+puts "read buffer select flops [llength $selects]"
+if {[llength $selects] > 0} {
+  report_checks -path_delay max -from $selects -format end -group_path_count 5
+}
