@@ -388,26 +388,26 @@ fill terms and the fit lane are bound into every instance and count once.
    * - ``c_core_reset_in_traffic``, ``c_apb_reset_in_traffic``
      - ``rst_core`` alone or ``rst_apb`` alone while events are in flight
 
-.. list-table:: Measured coverage of the default build over 29 scenarios (``make coverage``)
+.. list-table:: Measured coverage of the default build over 30 scenarios (``make coverage``)
    :header-rows: 1
 
    * - Measure
      - Hit
      - Result
    * - lines
-     - 289 of 289
+     - 290 of 290
      - 100.0 %
    * - branches
-     - 370 of 380
+     - 372 of 382
      - 97.4 %
    * - lines and branches
-     - 659 of 669
+     - 662 of 672
      - 98.5 %
    * - own units, lines and branches
      - 422 of 431
      - 97.9 %
    * - shared units, lines and branches
-     - 237 of 238
+     - 240 of 241
      - 99.6 %
    * - cover points
      - 27 of 27

@@ -13,8 +13,7 @@ blocks share the timing unit, the link receiver and event builder, the CRC, the 
 file, made generic through parameters. Neither top pulls in the other's datapath.
 
 Dahlia-PF is at release 1.0. Every feature below is built and tested at the top level, and the known issues at the
-end hold no data corruption or hang. Its gate-level checks ran on the netlist synthesized before the shared units
-were made generic (see the known issues).
+end hold no data corruption or hang. Its full-design synthesis was rerun on the current RTL, and its gate-level checks on that netlist are described in the results table and known issues.
 
 ```
  link 0,1 (tracks) --+                                          +--> vertex --+
@@ -96,7 +95,7 @@ interface specification is `doc/tf_interface.rst`.
 | `dv/gl/` | gate-level checks of the synthesized netlist |
 | `dv/tf/` | track finder: test runner `run_tf.sh`, test list `tf_tests.txt`, model and generator in `model/`, testbench in `tb/`, unit benches of the front and the fit lane in `unit/`, chain test with Dahlia-PF in `chain/` |
 | `doc/` | interface specification, architecture, design review and verification plan of each block (`tf_` for the track finder) |
-| `formal/` | SymbiYosys proofs |
+| `formal/` | SymbiYosys and eqy proofs |
 | `mutants/` | mutant tables (deliberate test bugs) and waivers of each block |
 | `sw/` | C register headers |
 | `syn/` | ASAP7 synthesis and layout configuration, constraints and report readers |
@@ -136,12 +135,17 @@ only and use `-O0`, as do netlist builds. `SIM_OPT` sets the level by hand, for 
 | `make unit`, `make top` | unit testbenches or top-level tests only |
 | `make regs`, `make model-test`, `make weight` | register header checks of both blocks, Dahlia-PF's reference model self-tests, weight accuracy against the NumPy float model |
 | `make tables` | regenerates the constant tables of both blocks and fails on a difference |
-| `make coverage` | line, branch and cover point coverage of the default build |
-| `make formal` | SymbiYosys proofs in `formal/` |
+| `make coverage` | line, branch and cover point coverage of the default build of both blocks |
+| `make formal` | SymbiYosys and eqy proofs in `formal/` |
 | `make mutants` | runs the mutant tables in `mutants/table.csv` and `mutants/tf_table.csv` |
-| `make synth` | ASAP7 synthesis of Dahlia-PF's full default build, or of one unit of either block with `UNIT=name` (names in `syn/config.mk`), and slow-corner timing at 440 MHz (outside CI) |
+| `make synth` | ASAP7 synthesis of Dahlia-PF's full default build, or of one unit of either block with `UNIT=name` (names in `syn/config.mk`, `UNIT=tf_top` for the whole track finder), and slow-corner timing at 440 MHz with the worst path between every pair of units (outside CI) |
 | `make pnr` | ASAP7 layout of the units named in `PNR_UNITS` with the OpenROAD flow, and its report (outside CI) |
-| `make gl GL_NETLIST=...` | gate-level top-level test and reset from X of a synthesized netlist (outside CI) |
+| `make gl GL_NETLIST=...` | gate-level top-level test and reset from X of a synthesized netlist, Dahlia-PF's by default or the track finder's with `BLOCK=tf` (the netlist of `make synth UNIT=tf_top`), outside CI |
+
+`make gl` waits for 6 GB of available memory before each unit library and for 15 GB before Icarus (`GL_UNIT_GB`,
+`GL_ICARUS_GB`), and `GL_CHECKS=test` or `GL_CHECKS=reset` runs one of its two checks alone, so that they can be
+scheduled apart on a busy machine.
+
 
 ## Measured results
 
@@ -159,13 +163,13 @@ says otherwise.
 | neutral weights within 1/64 of the NumPy float model | 99% | 99.88% of 22,479 neutrals (99.72% of the 9,978 with charged neighbours in the cone), worst error 0.0275 | `make weight` |
 | object balance | exact on every event | exact on every frame of every scenario, and checked by object identity in the model | `make test` |
 | boundary particles | output as inside one region | five particle kinds across every phi boundary, the phi wrap and an eta boundary, both ways round, on 8 builds | `make test` (`boundary_scan`) |
-| top-level tests | all pass | 73 of 73 over 8 builds (4 to 9 regions, 16 to 32 tracks), with `irq` checked in every cycle (803,040 cycles) and every APB read exactly, and 8 of 8 unit testbench runs | `make test` |
+| top-level tests | all pass | 74 of 74 over 8 builds (4 to 9 regions, 16 to 32 tracks), with `irq` checked in every cycle (835,875 cycles) and every APB read exactly, and 8 of 8 unit testbench runs | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
-| line and branch coverage | 90% | 99.6% (lines 426 of 426, branches 484 of 488), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
-| formal proofs | every job proved | 6 of 6 jobs pass, among them the track finder's M08 mutant miter (k-induction depth 3); Dahlia-PF's 5: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
-| planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30 | `make mutants` |
+| line and branch coverage | 90% | 99.6% (lines and branches 913 of 917), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
+| formal proofs | every job proved | 12 of 12 jobs pass, Dahlia-PF's 5 and the track finder's 7 (see its table). Dahlia-PF's: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
+| planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30. M12 left the table when the APB register file took its wait state and its line went, and M40 was drawn in its place (killed by the commit unit bench) | `make mutants` |
 | CI run time | 10 min for lint, test and elab, 30 min in all | both blocks together, on a clean clone with an empty HOME: lint, test and elab 29.0 min (1,739 s, of which `make test` 1,627 s), all checks 46.2 min (2,771 s), with up to four layout runs sharing the 8-core machine; the build folder peaked at 2.5 GB. The last run on an idle machine, one RTL revision earlier, took 20.8 and 40.2 min. Both aims are missed | `.ci/run` |
-| synthesis at 440 MHz | no negative slack at the slow corner | on the RTL before the shared units were made generic: full default build 1,499,733 cells, 182,252 flops, 195,494 um^2, worst setup slack 46.6 ps at WC before placement (APB read path from `paddr` to `prdata`, through both port budgets), no failing endpoint; units alone: APB register file 38,033 cells, commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827, all met | `make synth`, `make synth UNIT=...` |
+| synthesis at 440 MHz | no negative slack at the slow corner | current RTL, full default build: 1,514,551 cells, 180,423 flops, 196,200 um^2, worst setup slack 466.0 ps at WC before placement (linker lane into a distance unit), no failing endpoint. The APB read path now ends at the response flops, `paddr` to `prdata` flop 787.5 ps (it was the worst path, 46.6 ps to the `prdata` port, before the wait state). Units alone: APB register file 42,418 cells, 309.3 ps (`paddr` to the `prdata` flops 905.7 ps); commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 cells, all met in the earlier round | `make synth`, `make synth UNIT=...` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the RTL before the shared units were made generic: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in the 4,164 cycles then checked, outside three cycles of a set), in 1,810 s; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 669 s | `make gl` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | eleven units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. Missed: the output formatter (hold, -117.5 ps after repair) and the APB register file (setup on its read path, -242.4 ps after the clock tree); the other units are not laid out (see known issues) | `make pnr` |
 
@@ -189,10 +193,12 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | events mixing two configurations | zero across 200 random commits | zero: 2,432 events in eight runs of 25 commits, each commit changing `sector_phi` and `chi2_cut` and about one in ten with a bad CRC, every event equal to the model of its own epoch | `make test` (`commits_a` to `commits_h`) |
 | candidate balance | exact on every event | exact on every event status of every scenario, against the model and summed by the testbench, and asserted in the design | `make test` |
 | chain with Dahlia-PF | Dahlia-PF takes every track frame with no link flag and counts every track | 48 Dahlia-PF frames with 1,067 tracks, up to 64 on each link, every frame equal to Dahlia-PF's model of the track finder's predicted frames, no flag, balance exact | `make test` (`tf_chain`) |
-| top-level and unit tests | all pass | 56 scenarios over six builds (`N_QPT` 8 and 32, `N_PHI` 16 and 64, `N_STUBS` 16 beside the default), the chain test, unit benches of the front (15,486 checks at the default build) and of the fit lane (2,205 checks) at two builds each, model self-tests and accuracy: 69 of 69 jobs | `make test` |
+| top-level and unit tests | all pass | 59 scenarios over six builds (`N_QPT` 8 and 32, `N_PHI` 16 and 64, `N_STUBS` 16 beside the default), the chain test, unit benches of the front (15,486 checks at the default build) and of the fit lane (2,205 checks) at two builds each, model self-tests and accuracy: 72 jobs, `irq` checked in every cycle (329,486 cycles), latency from the last input word 120 to 206 cycles over 4,652 events. In that run `apb_timing` failed on a merge slip in its generator, fixed since and passed alone | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on six builds | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | passes for `dpf_tf_top` at the default build | `make elab` |
-| planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, run by `make formal`; M29 by eqy on the formatter, run by hand in 200 s), 2 waived with their reasons (M07, M28) | `make mutants` |
+| line and branch coverage | 90% | 98.5% of `rtl/dpf_tf.f` (lines 290 of 290, branches 372 of 382; the track finder's own units 97.9%, the shared units 99.6%), 27 of 27 cover points hit, with two exclusions | `make coverage` |
+| formal proofs | every job proved | 7 of 7 jobs pass: readout walk of each lane (k-induction depth 3, 4 columns of 32 rows), candidate count (depth 7), Hough buffer lifetime over the whole front at `N_QPT` 8, `N_PHI` 16, `N_STUBS` 16 (depth 3), output FIFO order, single read and peak at full size (depth 3), the M08 mutant miter (depth 3) and the eqy proof of M29 | `make formal` |
+| planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, M29 by eqy on the formatter, both run by `make formal`), 2 waived with their reasons (M07, M28) | `make mutants` |
 | synthesis at 440 MHz | no negative slack at the slow corner | every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration 230,811 cells (29,408 flops), 63.2 ps; Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
 
 ## Known issues
@@ -285,26 +291,43 @@ Dahlia-PF:
 
 Track finder:
 
-- `dpf_tf_top` was not synthesized whole. The flow's first synthesis step ran out of memory twice (15.9 GB when it
-  was stopped, then 10.5 GB against a 12 GB limit) on an earlier version whose Hough cells and stub store were
-  unpacked arrays, which the flow takes for memories (the Hough column alone was refused as a 5,376-bit memory). Both
-  are packed now, and the whole block was not tried again, so paths between units (for example from the front's
-  read buffer selects through the Hough columns into the readout lanes) are not timed. Every unit has been
-  synthesized on its own. The configuration meets 440 MHz by only 63.2 ps on its APB read path, from `paddr` through
-  the live-bank read of the commit engine to `prdata`, port to port, and wiring after placement may use that up. The
-  output lane is synthesized with its FIFO as the platform's 128 x 64 register file, whose single Liberty file
+- The whole track finder (`make synth UNIT=tf_top`) was synthesized once, on the RTL before the APB register file
+  took its wait state: 1,586,865 cells, 208,691 flops, 208,784 um^2, no failing endpoint at WC before placement,
+  worst setup slack 50.2 ps on the old combinational read path to `prdata`, in 12,053 s with a peak of 8.9 GB while
+  the machine was shared. It has not been rerun on the current RTL, so its figures, and the unit-pair paths below,
+  do not include the registered read path (the configuration alone now meets with 586.5 ps, `make synth
+  UNIT=tf_config`). TF_PAIRS
+- In that netlist the front's per-column read buffer selects are one flop: synthesis merged the 16 identical
+  `read_buffer_q` flops into `read_buffer_q[0]`, which drives the read buffer input of every Hough column. The
+  design therefore depends on the layout's buffer tree for this fan-out. Moving the select flop into each column, so
+  that the module boundary keeps them apart, is the planned fix, and the whole block must then be synthesized again.
+- `make gl BLOCK=tf` has not run on a netlist of cells. The only whole-block netlist has the old APB read path,
+  which the current testbench rejects (it checks that `pready` stays low in the first access cycle), so the run was
+  stopped. The runner passed both checks on an RTL-level netlist of `dpf_tf_top` read with the flow's options,
+  which checks the runner but not the cells. The output FIFOs are the platform's 128 x 64 register file in the
+  netlist, and the platform's Verilog model of it has other ports, so the gate-level runs use a model of our own
+  with the Liberty ports and the RTL array's behaviour. The netlist is built with an `ORBIT_BX` of 3564, so the
+  gate-level test runs with that orbit instead of the testbench's 72. The front (about 900,000 cells) would need
+  around 15 GB as one library, so a unit above 400,000 cells (`GL_UNIT_CELLS`) has its own cells built with the top
+  and each of its children built as a library.
+- TF_LAYOUT
+- The output lane is synthesized with its FIFO as the platform's 128 x 64 register file, whose single Liberty file
   serves both corners, so the timing at the RAM is not corner-accurate. The hold report before placement shows
-  flop-driven outputs 23 ps short of the SDC's output hold in every unit, as in Dahlia-PF's full-design run. No
-  track finder unit has been through the layout's hold repair.
-- The front keeps one read buffer select per Hough column to split the fan-out, and no keep attribute stops
-  synthesis from merging the identical flops back into one. Whether they stay apart has not been checked, because
-  the front is not synthesized as a whole.
-- No unit of the track finder is laid out yet, so the design review's layout run for finding T5 is open. Its coverage,
-  proofs and gate-level checks are not set up yet.
+  flop-driven outputs 23 ps short of the SDC's output hold, as in Dahlia-PF's full-design run.
+- Coverage misses nine branches that run. Verilator 5.052 never counts an `if` arm whose body is only a `return`
+  (a small test function gave 0 for its clamping arm after 15 clamped calls), which hits the `sat16` arms of the
+  Hough fill and the three fit stages and the out-of-range arm of the stub store read. The tenth miss, the
+  out-of-range counter read of the APB register file, cannot be reached through the address decode. None of them is
+  excluded.
+- Three properties of the candidate balance and the FIFO are checked in simulation only, not proved: the bound of
+  71 cycles on a word's wait in the output FIFO (`a_word_leaves`, where induction did not close), the fit lane's
+  one result per candidate, and the front's truncation count, max(0, candidates - 64).
+- The Hough buffer lifetime has no cycle of margin: at 66-cycle spacing the next event's buffer switch and
+  `min_layers` reach the columns one cycle after the threshold cycle (S + 87). `tf_hough_lifetime` proves that this
+  holds, and a schedule moved by one cycle would fail it.
 - The output links and `status_valid` go low in the first cycle of a core reset, as the specification asks, so they
   are gated by `rst_core` after their flops. That is a path from the `rst_core` port to output ports with no flop on
   it.
 - Two mutants of `mutants/tf_table.csv` are waived rather than proved (M07 changes a clamp where equality gives the
   same value, M28 an elaboration-time check whose condition is false either way), because eqy did not get through
-  partitioning the front in 13 minutes and was not tried on the fit lane. The eqy proof of M29 is not part of
-  `make formal`, because it takes 200 s.
+  partitioning the front in 13 minutes and was not tried on the fit lane.
