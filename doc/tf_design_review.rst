@@ -49,4 +49,5 @@ names are top-level scenarios of ``dv/tf/model/tf_gen.py`` run by ``make test``.
        reduced build cannot be laid out.
      - medium
      - The parameter ``N_STUBS`` (16 to 64) and layout unit by unit from one configuration and constraint file.
-     - top-level build at ``N_STUBS`` 16; the unit layout is not run yet (see the known issues)
+     - top-level build at ``N_STUBS`` 16; ``make pnr`` of the units listed in the README's layout table, with the
+       units still missing there

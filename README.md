@@ -168,7 +168,7 @@ says otherwise.
 | line and branch coverage | 90% | 99.6% (lines and branches 913 of 917), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
 | formal proofs | every job proved | 12 of 12 jobs pass, Dahlia-PF's 5 and the track finder's 7 (see its table). Dahlia-PF's: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30. M12 left the table when the APB register file took its wait state and its line went, and M40 was drawn in its place (killed by the commit unit bench) | `make mutants` |
-| CI run time | 10 min for lint, test and elab, 30 min in all | both blocks together, on a clean clone with an empty HOME: lint, test and elab 29.0 min (1,739 s, of which `make test` 1,627 s), all checks 46.2 min (2,771 s), with up to four layout runs sharing the 8-core machine; the build folder peaked at 2.5 GB. The last run on an idle machine, one RTL revision earlier, took 20.8 and 40.2 min. Both aims are missed | `.ci/run` |
+| CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | both blocks together, on a clean clone with an empty HOME, on two cores with `JOBS=2` while the other six ran synthesis and layout: lint, test and elab 47.3 min (2,840 s), all checks 78.6 min (4,718 s), build folder 2.1 GB (two failures in that run, fixed since, see the known issues). Not measured on eight idle cores after the speed-ups | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | current RTL, full default build: 1,514,551 cells, 180,423 flops, 196,200 um^2, worst setup slack 466.0 ps at WC before placement (linker lane into a distance unit), no failing endpoint. The APB read path now ends at the response flops, `paddr` to `prdata` flop 787.5 ps (it was the worst path, 46.6 ps to the `prdata` port, before the wait state). Units alone: APB register file 42,418 cells, 309.3 ps (`paddr` to the `prdata` flops 905.7 ps); commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 cells, all met in the earlier round | `make synth`, `make synth UNIT=...` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the RTL before the shared units were made generic: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in the 4,164 cycles then checked, outside three cycles of a set), in 1,810 s; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 669 s | `make gl` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | eleven units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. Missed: the output formatter (hold, -117.5 ps after repair) and the APB register file (setup on its read path, -242.4 ps after the clock tree); the other units are not laid out (see known issues) | `make pnr` |
@@ -199,7 +199,7 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | line and branch coverage | 90% | 98.5% of `rtl/dpf_tf.f` (lines 290 of 290, branches 372 of 382; the track finder's own units 97.9%, the shared units 99.6%), 27 of 27 cover points hit, with two exclusions | `make coverage` |
 | formal proofs | every job proved | 7 of 7 jobs pass: readout walk of each lane (k-induction depth 3, 4 columns of 32 rows), candidate count (depth 7), Hough buffer lifetime over the whole front at `N_QPT` 8, `N_PHI` 16, `N_STUBS` 16 (depth 3), output FIFO order, single read and peak at full size (depth 3), the M08 mutant miter (depth 3) and the eqy proof of M29 | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, M29 by eqy on the formatter, both run by `make formal`), 2 waived with their reasons (M07, M28) | `make mutants` |
-| synthesis at 440 MHz | no negative slack at the slow corner | every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration 230,811 cells (29,408 flops), 63.2 ps; Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
+| synthesis at 440 MHz | no negative slack at the slow corner | whole block, once, on the RTL before the APB wait state: 1,586,865 cells, 208,691 flops, 208,784 um^2, no failing endpoint at WC before placement, worst setup slack 50.2 ps on the old read path to `prdata` (see the known issues). Every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration with the registered read path 236,574 cells (29,442 flops), 586.5 ps (`paddr` to the `prdata` flops 787.1 ps); Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_top`, `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
 
 ## Known issues
 
@@ -208,17 +208,12 @@ without failing. The rest of the list is here.
 
 Dahlia-PF:
 
-- The full-design synthesis and the gate-level checks in the results table ran on the RTL before the shared units
-  were made generic and before the pile-up sum change. Neither was rerun since. Dahlia-PF's whole test list, lint,
-  elaboration and proofs pass on the current RTL.
-
-- The full-design timing in the results table is from before placement, with ideal clocks and unbuffered resets
-  (`make synth`, 118 minutes with the module hierarchy kept). Its hold report at BC shows flop-driven outputs such
-  as `out_data` 23 ps short of the 68 ps that `syn/constraint.sdc` asks an output to hold after the edge. The
-  laid-out units, whose outputs have the same budget, pass hold at BC after the flow's hold repair, but the full
-  design is not laid out.
-  The first full-design run missed by 1,019.3 ps on 829 endpoints, in the pile-up term units and in the sorter's
-  64-term list sums, and both were restructured before this run.
+- The full-design synthesis in the results table ran on the current RTL (`make synth`, 11,734 s with the module
+  hierarchy kept, peak 8.5 GB, while the machine was shared). `make gl` on its netlist was started but had not finished when these figures were written, so the gate-level row of the results table still gives the earlier netlist's checks.
+- The full-design timing in the results table is from before placement, with ideal clocks and unbuffered resets.
+  Its hold report at BC shows flop-driven outputs such as `out_data` 23 ps short of the 68 ps that
+  `syn/constraint.sdc` asks an output to hold after the edge. The laid-out units, whose outputs have the same
+  budget, pass hold at BC after the flow's hold repair, but the full design is not laid out.
 - The unit figures in the results table come from the flow's synthesis of each unit with the configuration,
   constraints and timing commands that `make synth UNIT=...` runs.
 - `make pnr` lays out single units of the default build one at a time, with two flow cores, from `syn/config.mk` and
@@ -271,13 +266,14 @@ Dahlia-PF:
   like a unit (it reads 00ff without the option, because its low eight flops are inverted, and 6491 and 03fc under
   seeds 1 and 2). The full `make gl` has not been rerun since the probe was added, and its netlist predates the
   pile-up sum change and the generic shared units.
-- `.ci/run` misses both of its time aims. With both blocks, lint, test and elab took 20.8 minutes (aim 10) and all
-  checks 40.2 minutes (aim 30) on a clean clone with an empty HOME on the otherwise idle machine, one RTL revision
-  before the current one. The current RTL passed every check of `.ci/run` in 29.0 and 46.2 minutes while layout
-  runs shared the machine. The test stage is bound by its
-  Verilator builds: 8 Dahlia-PF top-level builds, 8 Dahlia-PF unit benches, 6 track finder builds, 4 track finder
-  unit benches and the chain build, 1.5 to 4.5 minutes each on 7 job slots. Dahlia-PF alone took 10.7 minutes for
-  lint, test and elab.
+- `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, a clean clone and an empty HOME) took 47.3 minutes for lint,
+  test and elab and 78.6 minutes in all, within the 90 minutes that a two-core machine must meet, while synthesis and
+  layout runs loaded the other six cores. In that run one track finder scenario (`apb_timing`) failed on a merge
+  slip in its generator and `make coverage` failed on an exclusion that pointed at a moved line. Both were fixed
+  afterwards, and that scenario and `make coverage` of both blocks then passed alone, but the whole `.ci/run` was
+  not repeated. It was not measured on eight idle cores after the speed-ups, so the aims of 10 and 30 minutes there
+  are not shown as met. The last eight-core figures, before the speed-ups, were 29.0 and 46.2 minutes on a shared
+  machine. The test stage is bound by its Verilator builds (89% of its job time on two cores).
 - A boundary particle is output exactly once only under the conditions of the interface specification ("Boundary
   particles"). Outside them, for example when one of its objects is truncated in one region or another object lies
   in the linking cone, its energy can appear twice or not at all. This is how the specification defines linking in
@@ -296,7 +292,11 @@ Track finder:
   worst setup slack 50.2 ps on the old combinational read path to `prdata`, in 12,053 s with a peak of 8.9 GB while
   the machine was shared. It has not been rerun on the current RTL, so its figures, and the unit-pair paths below,
   do not include the registered read path (the configuration alone now meets with 586.5 ps, `make synth
-  UNIT=tf_config`). TF_PAIRS
+  UNIT=tf_config`). The worst paths between units in that netlist (`make synth UNIT=tf_top`, each endpoint's worst path) are
+  the live banks of the commit engine into the residual stage of fit lane 0 (589.4 ps) and lane 1 (632.9 ps), the
+  engine into the register file's counters (645.6 ps), the front's reference radius into the edge units
+  (658.5 ps), and the fit stages into each other (707.9 ps and more). The read buffer select reaches the readout
+  lanes' row registers through every Hough column with 1,365.9 ps to spare.
 - In that netlist the front's per-column read buffer selects are one flop: synthesis merged the 16 identical
   `read_buffer_q` flops into `read_buffer_q[0]`, which drives the read buffer input of every Hough column. The
   design therefore depends on the layout's buffer tree for this fan-out. Moving the select flop into each column, so
@@ -310,7 +310,16 @@ Track finder:
   gate-level test runs with that orbit instead of the testbench's 72. The front (about 900,000 cells) would need
   around 15 GB as one library, so a unit above 400,000 cells (`GL_UNIT_CELLS`) has its own cells built with the top
   and each of its children built as a library.
-- TF_LAYOUT
+- Layout of the track finder's units (`make pnr`, the same `syn/config.mk` and `syn/constraint.sdc`): the candidate
+  counter (`tf_hough_count`, 2,565 cells after placement) passes at WC and BC (setup 1,142.3 and 1,293.5 ps, hold
+  35.5 and 36.8 ps, no DRC, none unrouted, 28.7 minutes, 1.36 GB). One Hough column (36,091 cells after
+  placement) had no setup or hold violation after global route (setup 54.3 ps, hold 36.2 ps, flow estimates) and
+  was in detailed route when these figures were written, and the status unit was in its flow. The readout lane,
+  the edge unit, the output lane, the formatter and one layer of the stub store at `N_STUBS` 16 (13,180 cells; the
+  whole store is 79,387 cells at that size) were not started. The fit stages (residual 51,041 cells, solve 73,013,
+  chi-squared 46,562) and the configuration's register file (78,371) and commit engine (158,556) at the track
+  finder's parameters are past 40,000 cells and have no size parameter that shrinks them, so they are listed and
+  not laid out. The design review's layout run for finding T5 stays open until these are done.
 - The output lane is synthesized with its FIFO as the platform's 128 x 64 register file, whose single Liberty file
   serves both corners, so the timing at the RAM is not corner-accurate. The hold report before placement shows
   flop-driven outputs 23 ps short of the SDC's output hold, as in Dahlia-PF's full-design run.
