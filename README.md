@@ -171,7 +171,7 @@ says otherwise.
 | CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | both blocks together, on a clean clone with an empty HOME, on two cores with `JOBS=2` while the other six ran synthesis and layout: lint, test and elab 47.3 min (2,840 s), all checks 78.6 min (4,718 s), build folder 2.1 GB (two failures in that run, fixed since, see the known issues). Not measured on eight idle cores after the speed-ups | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | current RTL, full default build: 1,514,551 cells, 180,423 flops, 196,200 um^2, worst setup slack 466.0 ps at WC before placement (linker lane into a distance unit), no failing endpoint. The APB read path now ends at the response flops, `paddr` to `prdata` flop 787.5 ps (it was the worst path, 46.6 ps to the `prdata` port, before the wait state). Units alone: APB register file 42,418 cells, 309.3 ps (`paddr` to the `prdata` flops 905.7 ps); commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 cells, all met in the earlier round | `make synth`, `make synth UNIT=...` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the RTL before the shared units were made generic: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in the 4,164 cycles then checked, outside three cycles of a set), in 1,810 s; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 669 s | `make gl` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | eleven units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. Missed: the output formatter (hold, -117.5 ps after repair) and the APB register file (setup on its read path, -242.4 ps after the clock tree); the other units are not laid out (see known issues) | `make pnr` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | eleven units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. The output formatter (which missed hold by 117.5 ps under the old input model), the APB register file (which missed setup by 242.4 ps on its old combinational read path) and the event builder are being laid out again and have no figures yet; the other units are not laid out (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
@@ -239,23 +239,27 @@ Dahlia-PF:
   3,236 flops, 798 paths from the ports missed hold by up to 89.1 ps, and the flow's hold repair stopped at its buffer
   limit with -29.4 ps left. The sum now adds both halves in the first stage and the low carry in the second, with the
   same latency and results, which leaves 2,615 flops and puts an adder on every input path, and the second layout
-  passes. The output formatter (23,776 cells) misses hold: it registers the 4,096-bit sorted list straight from
-  its ports, so 4,377 paths are a bare wire from a port into a flop, and after the clock tree they missed hold by up
-  to 154.3 ps at BC. The flow's hold repair stopped at its buffer limit after 5,796 buffers with -117.5 ps left,
-  because a buffer adds only a few picoseconds at the fast corner. We did not make a second attempt. The only levers
-  left are the SDC's input hold budget, which is part of the target, or delay cells on every input of a unit whose
-  job is to register them, and inside the block the sorter's output flops drive these inputs on the same clock
-  tree. `make pnr PNR_UNITS=output` repeats the run. The APB register file (38,033 cells) has 8,564 pins, because
-  its shadow bank is an output, and its first run stopped at pin placement (a perimeter of 822 um was needed at 25%
-  utilization). At 12% it missed setup on the read path from `paddr` to `prdata` after the clock tree, by 242.4 ps
-  after repair, because the die needed for the pins spreads the 256 words of the shadow bank over 150 um and more,
-  and it also showed 2,474 hold violations from its ports (-342.7 ps, on flops loaded straight from the counter
-  increment and interrupt inputs). We stopped that run during its hold repair, before routing, to leave memory to
-  the two routes still running. The read path is the one that is also the worst in the full-design synthesis
-  (46.6 ps before placement). After two attempts the unit is listed with these figures. The event builder (33,292
-  cells) went through placement and the clock tree, and its detailed route was at 447 violations after four
-  iterations, more than two and a half hours into the run, when we stopped it for time. It has no figures and is
-  not counted as laid out.
+  passes. The output formatter (23,776 cells) registers the 4,096-bit sorted list straight from its ports, so 4,377
+  paths are a bare wire from a port into a flop. Its first layout, with every input launched from the ideal clock,
+  missed hold by up to 154.3 ps at BC after the clock tree, and the hold repair stopped at its buffer limit after
+  5,796 buffers with -117.5 ps left. Inside the block these inputs come from the sorter's flops on the same clock
+  tree, so `syn/constraint.sdc` now launches the inputs of a unit laid out alone (never the block's top-level
+  ports) from a virtual clock whose source latency is 175 ps, the smallest BC insertion delay of the formatter's
+  own tree (175.6 to 233.1 ps at BC and 265.6 to 328.4 ps at WC, measured on a placement of the formatter with the
+  flow's clock tree step). With that model the second layout needed 7 hold buffers for 27 endpoints after the clock
+  tree and showed no setup or hold violation after global route (setup 760.2 ps, hold 51.3 ps, flow estimates
+  over both corners). Its detailed route had not finished when these figures were written. Units whose own tree is
+  shallower than 175 ps get a hold model that is optimistic by the difference, and `syn/pnr_report.py` prints
+  each unit's BC tree so that this can be seen. The APB register file now registers its response, and
+  `make synth UNIT=apb_regs` gives 42,418 cells with 309.3 ps of setup slack (905.7 ps from `paddr` to the
+  `prdata` flops). Its first layout since then, at 12% utilization for its 8,564 pins, fixed 3,151 hold endpoints
+  (-293.6 ps, from the counter and interrupt inputs) with 770 buffers and had 0.49 ps of setup slack after the
+  clock tree (flow estimate), and it was in detailed route when these figures were written. The earlier round
+  missed setup on the combinational read path by 242.4 ps after the clock tree. The event builder (33,292 cells)
+  is in its second attempt at 35% utilization and a placement density of 0.45, after the first was stopped in
+  detailed route at 447 violations. The second went through placement, the clock tree and global route and was
+  in detailed route with no violation reported in its first iteration when these figures were written. It has no
+  figures yet and is not counted as laid out.
   The linker's resolve stage (98,800 cells), the commit engine (76,589), the sorter's merge (112,161) and ranking
   (258,264) stages and the lanes are above 40,000 cells, and the sorter has no smaller stage that stands alone as a
   module.
