@@ -13,7 +13,9 @@ blocks share the timing unit, the link receiver and event builder, the CRC, the 
 file, made generic through parameters. Neither top pulls in the other's datapath.
 
 Dahlia-PF is at release 1.0. Every feature below is built and tested at the top level, and the known issues at the
-end hold no data corruption or hang. Its full-design synthesis was rerun on the current RTL, and its gate-level checks on that netlist are described in the results table and known issues.
+end hold no data corruption or hang. Its full-design synthesis was rerun on the current RTL. The gate-level checks
+in the results table ran on an earlier netlist, and their rerun on the current one had not finished (see the known
+issues).
 
 ```
  link 0,1 (tracks) --+                                          +--> vertex --+
@@ -200,6 +202,8 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | formal proofs | every job proved | 7 of 7 jobs pass: readout walk of each lane (k-induction depth 3, 4 columns of 32 rows), candidate count (depth 7), Hough buffer lifetime over the whole front at `N_QPT` 8, `N_PHI` 16, `N_STUBS` 16 (depth 3), output FIFO order, single read and peak at full size (depth 3), the M08 mutant miter (depth 3) and the eqy proof of M29 | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, M29 by eqy on the formatter, both run by `make formal`), 2 waived with their reasons (M07, M28) | `make mutants` |
 | synthesis at 440 MHz | no negative slack at the slow corner | whole block, once, on the RTL before the APB wait state: 1,586,865 cells, 208,691 flops, 208,784 um^2, no failing endpoint at WC before placement, worst setup slack 50.2 ps on the old read path to `prdata` (see the known issues). Every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration with the registered read path 236,574 cells (29,442 flops), 586.5 ps (`paddr` to the `prdata` flops 787.1 ps); Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_top`, `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
+| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | not run on a netlist of cells: the only whole-block netlist has the old APB read path (see the known issues); both checks passed on an RTL-level netlist, which checks the runner only | `make gl BLOCK=tf` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | the candidate counter passes at WC and BC (2,565 cells); the other units are in progress, not started, or past 40,000 cells and listed (see the known issues) | `make pnr PNR_UNITS=tf_hough_count` |
 
 ## Known issues
 
@@ -268,8 +272,10 @@ Dahlia-PF:
   testbench's own Verilator context, so `+verilator+rand+reset+2` and the seed reach them, and every instance gets
   values of its own. `make gl` checks this first on a probe of 16 ASAP7 flops that is converted and built exactly
   like a unit (it reads 00ff without the option, because its low eight flops are inverted, and 6491 and 03fc under
-  seeds 1 and 2). The full `make gl` has not been rerun since the probe was added, and its netlist predates the
-  pile-up sum change and the generic shared units.
+  seeds 1 and 2). The full `make gl` has not been rerun since the probe was added. A run on the current netlist had
+  split and converted it but was still building its unit libraries, one at a time for memory, when these figures
+  were written. A unit above `GL_UNIT_CELLS` cells is built as its children's libraries instead, which Dahlia-PF's
+  build does not use (no limit by default).
 - `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, a clean clone and an empty HOME) took 47.3 minutes for lint,
   test and elab and 78.6 minutes in all, within the 90 minutes that a two-core machine must meet, while synthesis and
   layout runs loaded the other six cores. In that run one track finder scenario (`apb_timing`) failed on a merge
