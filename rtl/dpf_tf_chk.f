@@ -1,4 +1,5 @@
 // Track finder bound checker modules
+rtl/chk/dpf_apb_regs_chk.sv
 rtl/chk/dpf_event_builder_chk.sv
 rtl/chk/dpf_link_rx_chk.sv
 rtl/chk/dpf_timing_chk.sv

@@ -8,11 +8,6 @@ module dpf_config_chk
     input logic rst_core,
     input logic rst_apb,
 
-    input logic psel,
-    input logic penable,
-    input logic pready,
-    input logic pslverr,
-
     input logic slot_start,
     input logic orbit_pre,
     input logic event_done,
@@ -76,23 +71,6 @@ module dpf_config_chk
       waited <= waited + 1'b1;
     end
   end
-
-  // APB
-  // Every transfer takes exactly one wait state, and none completes in an APB reset.
-  a_pready_reset :
-  assert property (@(posedge clk) rst_apb |-> !pready);
-
-  a_pready_wait :
-  assert property (@(posedge clk) psel && penable && !$past(psel && penable) |-> !pready);
-
-  a_pready_second :
-  assert property (@(posedge clk) psel && penable && !pready && !rst_apb |=> pready || rst_apb);
-
-  a_pready_access :
-  assert property (@(posedge clk) pready |-> psel && penable && $past(psel && penable && !pready && !rst_apb));
-
-  a_pslverr_access :
-  assert property (@(posedge clk) pslverr && !rst_apb |-> pready);
 
   // Flips and epoch
   a_flip_spacing :
@@ -170,10 +148,6 @@ bind dpf_config dpf_config_chk #(
     .clk(clk),
     .rst_core(rst_core),
     .rst_apb(rst_apb),
-    .psel(psel),
-    .penable(penable),
-    .pready(pready),
-    .pslverr(pslverr),
     .slot_start(tim.slot_start),
     .orbit_pre(tim.orbit_pre),
     .event_done(stat.event_done),

@@ -1,16 +1,10 @@
-// Event schedule, in-flight and APB checks of dpf_tf_config
+// Event schedule and in-flight checks of dpf_tf_config
 module dpf_tf_config_chk
   import dpf_base_pkg::*;
   import dpf_tf_pkg::*;
 (
     input logic clk,
     input logic rst_core,
-    input logic rst_apb,
-
-    input logic psel,
-    input logic penable,
-    input logic pready,
-    input logic pslverr,
 
     input logic slot_start,
     input logic active_bank,
@@ -79,32 +73,11 @@ module dpf_tf_config_chk
   a_in_flight_bound :
   assert property (@(posedge clk) disable iff (rst_core) in_flight_q <= DUE_W'(MAX_IN_FLIGHT));
 
-  // APB
-  a_pready_reset :
-  assert property (@(posedge clk) rst_apb |-> !pready);
-
-  a_pready_wait :
-  assert property (@(posedge clk) psel && penable && !$past(psel && penable) |-> !pready);
-
-  a_pready_second :
-  assert property (@(posedge clk) psel && penable && !pready && !rst_apb |=> pready || rst_apb);
-
-  a_pready_access :
-  assert property (@(posedge clk) pready |-> psel && penable && $past(psel && penable && !pready && !rst_apb));
-
-  a_pslverr_access :
-  assert property (@(posedge clk) pslverr && !rst_apb |-> pready);
-
 endmodule
 
 bind dpf_tf_config dpf_tf_config_chk u_config_chk (
     .clk(clk),
     .rst_core(rst_core),
-    .rst_apb(rst_apb),
-    .psel(psel),
-    .penable(penable),
-    .pready(pready),
-    .pslverr(pslverr),
     .slot_start(tim.slot_start),
     .active_bank(active_bank),
     .epoch(epoch),
