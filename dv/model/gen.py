@@ -1172,42 +1172,7 @@ def apb_timing(sc):
     sc.finish()
 
     def check(model):
-        for ops in runs:
-            for op in ops:
-                require(op.decodes == [op.access] and op.done == op.access + 1,
-                        "the transfer in %d was decoded in %s and completed in %s" % (op.access, op.decodes, op.done))
-            for before, after in zip(ops, ops[1:]):
-                require(after.access - before.access == gap, "transfers in %d and %d are not back to back" %
-                        (before.access, after.access))
-        for (before, write, after), value in written:
-            require(after.data == value and before.data != value,
-                    "read after write of %03x gives %s, written %08x" % (write.addr, after.data, value))
-        for addr, case, change, ops in triplets:
-            values = [op.data for op in ops]
-            if case == "decode":
-                happened = values[0] != values[1] == values[2]
-            else:
-                happened = values[0] == values[1] != values[2]
-            require(happened and not any(op.err for op in ops),
-                    "%03x around its change in %d reads %s, planned a change in the %s cycle" %
-                    (addr, change, values, case))
-        decided = dict(model.decisions)
-        for decision, good in decisions:
-            require(decided.get(decision) == good, "no commit decided in %d" % decision)
-        for core, case, op, access, release in resets:
-            if core:
-                planned = [access]
-            elif case == "decode":
-                planned = [release]
-            elif case == "completion":
-                planned = [access, release]
-            else:
-                planned = [access]
-            require(op.decodes == planned and op.done == planned[-1] + 1,
-                    "the transfer in %d was decoded in %s, planned %s" % (access, op.decodes, planned))
-            if core:
-                require(op.err == int(case == "decode"), "the transfer in %d with rst_core in its %s cycle gives "
-                        "pslverr %d" % (access, case, op.err))
+        m.stimulus.check_apb_timing(require, runs, gap, written, triplets, decisions, dict(model.decisions), resets)
     return check
 
 
