@@ -252,7 +252,7 @@ module tf_hough_lifetime_formal
       assert (dut.fill_clear_q == ((buffer_seen_q[0] && buffer_age_q[0] == AGE_W'(AGE_FILL_SETUP + 1)) ||
                                    (buffer_seen_q[1] && buffer_age_q[1] == AGE_W'(AGE_FILL_SETUP + 1))));
       if (buffer_known(AGE_W'(AGE_FILL_SETUP + 1))) assert (dut.fill_buffer_q == expected_fill_buffer);
-      assert (dut.read_buffer_q == {N_QPT{expected_read_buffer}});
+      assert (dut.column_read_buffer == {N_QPT{expected_read_buffer}});
       for (int unsigned c = 0; c < N_QPT; c++) begin
         if (buffer_known(AGE_W'(AGE_CLEAR))) assert (column_buffer[c] == expected_column_buffer);
         assert (column_clear[c] == (clearing[0] || clearing[1]));
@@ -317,7 +317,7 @@ module tf_hough_lifetime_formal
         end
         // The readout reads the locked buffer
         for (int unsigned b = 0; b < 2; b++) begin
-          if (locked[b]) assert (dut.read_buffer_q[c] == 1'(b));
+          if (locked[b]) assert (dut.column_read_buffer[c] == 1'(b));
         end
       end
       assert (dut.read_init_q == ((locked[0] && buffer_age_q[0] == AGE_W'(AGE_THRESHOLD)) ||

@@ -276,9 +276,11 @@ module dpf_tf_front
   end
 
   // Hough columns
-  // Each column has its own copy of the read buffer select, so one flop never drives the cell multiplexers of
-  // the whole array.
-  logic [N_QPT-1:0] read_buffer_q;
+  // Each column registers its own read buffer select, so one flop never drives the cell multiplexers of the
+  // whole array, and synthesis cannot merge the copies because each lies in its own column.
+  logic read_load;
+  logic read_parity;
+  logic [N_QPT-1:0] column_read_buffer;
   logic [N_QPT-1:0] column_select;
   logic [N_PHI-1:0] column_rows[N_QPT];
   logic [N_QPT-1:0] column_nonempty;
@@ -310,7 +312,9 @@ module dpf_tf_front
         .min_layers(min_layers_q),
         .overflow_low(column_overflow[c][N_LAYERS-1:0]),
         .overflow_high(column_overflow[c][2*N_LAYERS-1:N_LAYERS]),
-        .read_buffer(read_buffer_q[c]),
+        .read_load(read_load),
+        .read_parity(read_parity),
+        .read_buffer(column_read_buffer[c]),
         .read_select(column_select[c]),
         .read_rows(column_rows[c]),
         .read_nonempty(column_nonempty[c]),
@@ -341,13 +345,8 @@ module dpf_tf_front
   logic [STORE_BUFFER_W-1:0] read_store_buffer_q;
   logic read_bank_q;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      read_buffer_q <= '0;
-    end else if (|at_read_setup) begin
-      read_buffer_q <= {N_QPT{|(at_read_setup & slot_parity_q)}};
-    end
-  end
+  assign read_load = |at_read_setup;
+  assign read_parity = |(at_read_setup & slot_parity_q);
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -22,7 +22,9 @@ module dpf_tf_hough_column
     output logic [N_LAYERS-1:0] overflow_low,
     output logic [N_LAYERS-1:0] overflow_high,
 
-    input logic read_buffer,
+    input logic read_load,
+    input logic read_parity,
+    output logic read_buffer,
     input logic read_select,
     output logic [N_PHI-1:0] read_rows,
     output logic read_nonempty,
@@ -152,12 +154,25 @@ module dpf_tf_hough_column
   end
 
   // Read port
-  assign read_rows = cand_q[read_buffer];
-  assign read_nonempty = nonempty_q[read_buffer];
+  // The read buffer select is loaded with the parity of the event that is read next.
+  logic read_buffer_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_buffer_q <= 1'b0;
+    end else if (read_load) begin
+      read_buffer_q <= read_parity;
+    end
+  end
+
+  assign read_buffer = read_buffer_q;
+
+  assign read_rows = cand_q[read_buffer_q];
+  assign read_nonempty = nonempty_q[read_buffer_q];
 
   always_comb begin
     for (int unsigned w = 0; w < N_PHI; w++) begin
-      read_cells[w] = read_select ? (read_buffer ? cell_q[1][w] : cell_q[0][w]) : '0;
+      read_cells[w] = read_select ? (read_buffer_q ? cell_q[1][w] : cell_q[0][w]) : '0;
     end
   end
 

@@ -65,7 +65,7 @@ foreach pair [lsort [dict keys $pair_slack]] {
   puts [format "between %s slack %.1f (%s)" $pair [dict get $pair_slack $pair] [dict get $pair_path $pair]]
 }
 
-# The track finder's front drives the read buffer select of every Hough column
+# Each Hough column of the track finder registers its own read buffer select
 set selects [get_cells -quiet -hierarchical *read_buffer_q*]
 puts "read buffer select flops [llength $selects]"
 if {[llength $selects] > 0} {

@@ -139,7 +139,7 @@ bind dpf_tf_front dpf_tf_hough_chk #(
     .stub_high(stub_high),
     .fill_clear(fill_clear_q),
     .fill_buffer(fill_buffer_q),
-    .read_buffers(read_buffer_q),
+    .read_buffers(column_read_buffer),
     .read_rows(column_rows),
     .cand_valid({cand1.valid, cand0.valid})
 );
