@@ -84,7 +84,8 @@ Stub store
 Hough fill and readout
    Each stub is turned into its track line and the bend window of its layer in a short pipeline, and every column
    fills up to two adjacent rows per layer. Every column has two buffers, chosen by event parity, so one event is
-   read out while the next one fills. The two readout lanes walk outward from q/pT = 0, one candidate per cycle per
+   read out while the next one fills. Each column registers its own copy of the read buffer select, loaded at the
+   read setup of every event, so no single flop drives the cell multiplexers of the whole array. The two readout lanes walk outward from q/pT = 0, one candidate per cycle per
    lane from S + R0, and empty columns cost no cycle. A lane fits its first 64 candidates and counts the rest.
 
 Fit lanes
