@@ -88,6 +88,12 @@ wrap_tf_fit_lane = syn/wrap/dpf_tf_fit_lane_flat.sv
 unit_tf_readout = dpf_tf_readout_flat N_COLUMNS 8 N_PHI 32 FIRST_COLUMN 7 DESCENDING 1
 list_tf_readout = rtl/dpf_tf.f
 wrap_tf_readout = syn/wrap/dpf_tf_readout_flat.sv
+# The readout lane reads the cells of its 8 columns on 21,896 ports, about ten times what the edge of a die of its
+# size can place, so make pnr lays it out with 2 columns; the walk over 32 rows and the candidate path are unchanged
+unit_tf_readout_2col = dpf_tf_readout_flat N_COLUMNS 2 N_PHI 32 FIRST_COLUMN 1 DESCENDING 1
+list_tf_readout_2col = rtl/dpf_tf.f
+wrap_tf_readout_2col = syn/wrap/dpf_tf_readout_flat.sv
+utilization_tf_readout_2col = 3
 unit_tf_stub_store = dpf_tf_stub_store_flat N_STUBS 64
 list_tf_stub_store = rtl/dpf_tf.f
 wrap_tf_stub_store = syn/wrap/dpf_tf_stub_store_flat.sv

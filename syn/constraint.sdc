@@ -51,7 +51,9 @@ set unit_inputs [delete_from_list [all_inputs] \
 # therefore launches them from a virtual clock with the insertion delay of its clock tree, because from the ideal
 # edge its bare port-to-flop paths miss hold by that delay. We use one figure for every unit, 175 ps, the smallest
 # BC insertion delay of the output formatter's tree. It must be source latency, because the flow drops network
-# latency once the clock is propagated. The block's top-level ports stay on clk.
+# latency once the clock is propagated. The block's top-level ports stay on clk. A unit whose own tree is shallower
+# would be judged too kindly for hold by this figure, so syn/pnr_check.tcl times every finished layout again with
+# the inputs launched from the unit's own tree, and a unit must pass under both.
 set unit_latency 175
 set unit_clock clk
 if {[llength $unit_inputs] > 0 && [llength [get_ports -quiet clk]] > 0} {

@@ -32,6 +32,25 @@ if {[llength [get_ports -quiet clk]] > 0} {
   puts "latency none"
 }
 
+# The SDC launches a unit's internal inputs at one source latency for every unit. Where the unit's own tree is
+# shallower or deeper, that figure is optimistic for hold or for setup, so the slacks are also taken with the
+# inputs launched from the unit's own tree in each corner: at its smallest insertion delay for hold and its largest
+# for setup. A unit passes only under both launch models.
+if {[llength [get_clocks -quiet clk_unit]] > 0} {
+  foreach corner $::env(CORNERS) {
+    sta::redirect_string_begin
+    report_clock_latency -clocks clk -scenes $corner -digits 1
+    set text [sta::redirect_string_end]
+    regexp {\n\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency\n} $text -> low high
+    set_clock_latency -source -min $low [get_clocks clk_unit]
+    set_clock_latency -source -max $high [get_clocks clk_unit]
+    puts [format "own tree %s setup %.1f hold %.1f" $corner [sta::worst_slack -max -corner $corner] \
+      [sta::worst_slack -min -corner $corner]]
+  }
+} else {
+  puts "own tree none"
+}
+
 # Signal nets with two or more pins and no wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {

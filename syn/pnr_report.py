@@ -37,6 +37,8 @@ def read_check(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     slack = {}
+    own = {}
+    own_checked = False
     latency = {}
     unrouted = None
     for line in path.read_text().splitlines():
@@ -47,6 +49,17 @@ def read_check(path):
             if not found:
                 raise ReportError(f"cannot parse '{line}' in {path}")
             latency[found[1]] = (float(found[2]), float(found[3]))
+        elif line.startswith("own tree "):
+            if line == "own tree none":
+                own_checked = True
+                continue
+            own_checked = True
+            found = re.fullmatch(r"own tree (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+)", line)
+            if not found:
+                raise ReportError(f"cannot parse '{line}' in {path}")
+            # A unit passes only with its inputs launched from its own tree as well
+            own[(found[1], "setup")] = float(found[2])
+            own[(found[1], "hold")] = float(found[3])
         elif line.startswith("slack "):
             found = re.fullmatch(r"slack (\w+) (setup|hold) (-?\d+\.\d+)", line)
             if not found:
@@ -65,6 +78,13 @@ def read_check(path):
                 raise ReportError(f"no {check} slack for corner {corner} in {path}")
     if unrouted is None:
         raise ReportError(f"no unrouted net count in {path}")
+    if not own_checked:
+        raise ReportError(f"no timing with the inputs launched from the unit's own tree in {path}")
+    for corner in CORNERS:
+        if own and (corner, "hold") not in own:
+            raise ReportError(f"no own-tree timing for corner {corner} in {path}")
+    for key, value in own.items():
+        slack[key] = min(slack[key], value)
     return slack, unrouted, latency
 
 
