@@ -195,7 +195,7 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | events mixing two configurations | zero across 200 random commits | zero: 2,432 events in eight runs of 25 commits, each commit changing `sector_phi` and `chi2_cut` and about one in ten with a bad CRC, every event equal to the model of its own epoch | `make test` (`commits_a` to `commits_h`) |
 | candidate balance | exact on every event | exact on every event status of every scenario, against the model and summed by the testbench, and asserted in the design | `make test` |
 | chain with Dahlia-PF | Dahlia-PF takes every track frame with no link flag and counts every track | 48 Dahlia-PF frames with 1,067 tracks, up to 64 on each link, every frame equal to Dahlia-PF's model of the track finder's predicted frames, no flag, balance exact | `make test` (`tf_chain`) |
-| top-level and unit tests | all pass | 59 scenarios over six builds (`N_QPT` 8 and 32, `N_PHI` 16 and 64, `N_STUBS` 16 beside the default), the chain test, unit benches of the front (15,486 checks at the default build) and of the fit lane (2,205 checks) at two builds each, model self-tests and accuracy: 72 jobs, `irq` checked in every cycle (329,486 cycles), latency from the last input word 120 to 206 cycles over 4,652 events. In that run `apb_timing` failed on a merge slip in its generator, fixed since and passed alone | `make test` |
+| top-level and unit tests | all pass | 59 scenarios over six builds (`N_QPT` 8 and 32, `N_PHI` 16 and 64, `N_STUBS` 16 beside the default), the chain test, unit benches of the front (15,486 checks at the default build) and of the fit lane (2,205 checks) at two builds each, model self-tests and accuracy: 72 jobs, `irq` checked in every cycle (329,486 cycles), latency from the last input word 120 to 206 cycles over 4,652 events. Rerun after the read buffer select moved into the Hough columns: 72 of 72 jobs pass (`scripts/run_tests.sh build tf`) | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on six builds | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | passes for `dpf_tf_top` at the default build | `make elab` |
 | line and branch coverage | 90% | 98.5% of `rtl/dpf_tf.f` (lines 290 of 290, branches 372 of 382; the track finder's own units 97.9%, the shared units 99.6%), 27 of 27 cover points hit, with two exclusions | `make coverage` |
