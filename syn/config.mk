@@ -102,6 +102,8 @@ list_tf_output = rtl/dpf_tf.f
 wrap_tf_output = syn/wrap/dpf_tf_output_flat.sv
 # The output FIFO becomes the platform's 128 x 64 register file, which the flow would refuse as an 8,192-bit memory
 macros_tf_output = fakeregfile_128x64
+# The register file macro is 33.6 um tall, more than the side of a core at 50% utilization
+utilization_tf_output = 20
 unit_tf_status = dpf_tf_status_flat
 list_tf_status = rtl/dpf_tf.f
 wrap_tf_status = syn/wrap/dpf_tf_status_flat.sv

@@ -66,7 +66,7 @@ foreach pair [lsort [dict keys $pair_slack]] {
 }
 
 # Each Hough column of the track finder registers its own read buffer select
-set selects [get_cells -quiet -hierarchical read_buffer*]
+set selects [get_cells -quiet -hierarchical {*u_column/read_buffer*}]
 puts "read buffer select flops [llength $selects]"
 if {[llength $selects] > 0} {
   report_checks -path_delay max -from $selects -format end -group_path_count 5
