@@ -201,7 +201,7 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | line and branch coverage | 90% | 98.5% of `rtl/dpf_tf.f` (lines 290 of 290, branches 372 of 382; the track finder's own units 97.9%, the shared units 99.6%), 27 of 27 cover points hit, with two exclusions | `make coverage` |
 | formal proofs | every job proved | 7 of 7 jobs pass: readout walk of each lane (k-induction depth 3, 4 columns of 32 rows), candidate count (depth 7), Hough buffer lifetime over the whole front at `N_QPT` 8, `N_PHI` 16, `N_STUBS` 16 (depth 3), output FIFO order, single read and peak at full size (depth 3), the M08 mutant miter (depth 3) and the eqy proof of M29 | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, M29 by eqy on the formatter, both run by `make formal`), 2 waived with their reasons (M07, M28) | `make mutants` |
-| synthesis at 440 MHz | no negative slack at the slow corner | whole block, once, on the RTL before the APB wait state: 1,586,865 cells, 208,691 flops, 208,784 um^2, no failing endpoint at WC before placement, worst setup slack 50.2 ps on the old read path to `prdata` (see the known issues). Every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration with the registered read path 236,574 cells (29,442 flops), 586.5 ps (`paddr` to the `prdata` flops 787.1 ps); Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_top`, `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
+| synthesis at 440 MHz | no negative slack at the slow corner | whole block on the current RTL: 1,585,472 cells, 208,740 flops, 208,668 um^2, no failing endpoint at WC before placement, worst setup slack 589.4 ps (live banks into fit lane 0's residual stage), `paddr` to the `prdata` flops 725.0 ps, the 16 read buffer selects separate flops (see the known issues). Every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration with the registered read path 236,574 cells (29,442 flops), 586.5 ps (`paddr` to the `prdata` flops 787.1 ps); Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_top`, `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | not run on a netlist of cells: the only whole-block netlist has the old APB read path (see the known issues); both checks passed on an RTL-level netlist, which checks the runner only | `make gl BLOCK=tf` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | the candidate counter passes at WC and BC (2,565 cells); the other units are in progress, not started, or past 40,000 cells and listed (see the known issues) | `make pnr PNR_UNITS=tf_hough_count` |
 
@@ -297,20 +297,19 @@ Dahlia-PF:
 
 Track finder:
 
-- The whole track finder (`make synth UNIT=tf_top`) was synthesized once, on the RTL before the APB register file
-  took its wait state: 1,586,865 cells, 208,691 flops, 208,784 um^2, no failing endpoint at WC before placement,
-  worst setup slack 50.2 ps on the old combinational read path to `prdata`, in 12,053 s with a peak of 8.9 GB while
-  the machine was shared. It has not been rerun on the current RTL, so its figures, and the unit-pair paths below,
-  do not include the registered read path (the configuration alone now meets with 586.5 ps, `make synth
-  UNIT=tf_config`). The worst paths between units in that netlist (`make synth UNIT=tf_top`, each endpoint's worst path) are
-  the live banks of the commit engine into the residual stage of fit lane 0 (589.4 ps) and lane 1 (632.9 ps), the
-  engine into the register file's counters (645.6 ps), the front's reference radius into the edge units
-  (658.5 ps), and the fit stages into each other (707.9 ps and more). The read buffer select reaches the readout
-  lanes' row registers through every Hough column with 1,365.9 ps to spare.
-- In that netlist the front's per-column read buffer selects are one flop: synthesis merged the 16 identical
-  `read_buffer_q` flops into `read_buffer_q[0]`, which drives the read buffer input of every Hough column. The
-  design therefore depends on the layout's buffer tree for this fan-out. Moving the select flop into each column, so
-  that the module boundary keeps them apart, is the planned fix, and the whole block must then be synthesized again.
+- The whole track finder (`make synth UNIT=tf_top`) on the current RTL took 8,690 s of synthesis and 8,965 s in
+  all with a peak of 8.7 GB, while the machine was shared. Its timing is from before placement, with ideal clocks
+  and unbuffered resets. The worst paths between units (each endpoint's worst path) are the live banks of the
+  commit engine into the residual stage of fit lane 0 (589.4 ps) and lane 1 (632.9 ps), the engine into the
+  register file's counters (669.7 ps), the front into its edge units (705.7 ps), `paddr` into the `prdata` flops
+  of the register file (725.0 ps), the fit stages into each other (755.8 ps and more) and the link ports into the
+  event builder (927.6 ps). Its hold report at BC shows flop-driven outputs such as `prdata` 23 ps short of the
+  SDC's output hold, as in Dahlia-PF's full-design run.
+- Each Hough column registers its own read buffer select. In the netlist the 16 selects are 16 flops, one
+  `read_buffer` flop in each column module (`read buffer select flops 16` in the report of `make synth
+  UNIT=tf_top`), and their worst path, through the column's cell multiplexers into the readout lane's candidate
+  registers, has 1,455.7 ps to spare. In the earlier netlist, where the front held the 16 copies, synthesis had
+  merged them into one flop that drove every column.
 - `make gl BLOCK=tf` has not run on a netlist of cells. The only whole-block netlist has the old APB read path,
   which the current testbench rejects (it checks that `pready` stays low in the first access cycle), so the run was
   stopped. The runner passed both checks on an RTL-level netlist of `dpf_tf_top` read with the flow's options,
