@@ -66,8 +66,9 @@ mutants:
 synth:
 	UNIT=$(UNIT) syn/run_synth.sh $(BUILD)/synth
 
-# Units laid out by make pnr, one at a time (names from syn/config.mk)
-PNR_UNITS ?= crc32 deskew_fifo region_sorter region_route vertex timing link_rx linker_dist puppi_term puppi_sum puppi_weight
+# Units laid out by make pnr, one at a time (names from syn/config.mk): Dahlia-PF's, then the track finder's
+PNR_UNITS ?= crc32 deskew_fifo region_sorter region_route vertex timing link_rx linker_dist puppi_term puppi_sum \
+  puppi_weight output tf_hough_count tf_hough_stub tf_format tf_stub_store_layer tf_output tf_status
 
 pnr:
 	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)

@@ -13,9 +13,9 @@ blocks share the timing unit, the link receiver and event builder, the CRC, the 
 file, made generic through parameters. Neither top pulls in the other's datapath.
 
 Dahlia-PF is at release 1.0. Every feature below is built and tested at the top level, and the known issues at the
-end hold no data corruption or hang. Its full-design synthesis was rerun on the current RTL. The gate-level checks
-in the results table ran on an earlier netlist, and their rerun on the current one had not finished (see the known
-issues).
+end hold no data corruption or hang. Its full-design synthesis and both gate-level checks ran on the current RTL.
+The track finder is not released yet: its gate-level checks have not run on a netlist of cells and several of its
+unit layouts are missing (see the known issues).
 
 ```
  link 0,1 (tracks) --+                                          +--> vertex --+
@@ -170,10 +170,10 @@ says otherwise.
 | line and branch coverage | 90% | 99.6% (lines and branches 913 of 917), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
 | formal proofs | every job proved | 12 of 12 jobs pass, Dahlia-PF's 5 and the track finder's 7 (see its table). Dahlia-PF's: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30. M12 left the table when the APB register file took its wait state and its line went, and M40 was drawn in its place (killed by the commit unit bench) | `make mutants` |
-| CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | both blocks together, on a clean clone with an empty HOME, on two cores with `JOBS=2` while the other six ran synthesis and layout: lint, test and elab 47.3 min (2,840 s), all checks 78.6 min (4,718 s), build folder 2.1 GB (two failures in that run, fixed since, see the known issues). Not measured on eight idle cores after the speed-ups | `.ci/run` |
+| CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | both blocks together, on a clean clone with an empty HOME. Two cores (`taskset -c 0,1`, `JOBS=2`, the other six cores running synthesis and layout): lint, test and elab 47.3 min (2,840 s), all checks 78.6 min (4,718 s), on the tree before the Hough columns took their read buffer selects. Final tree, eight cores with `JOBS=4` while layouts, gate-level runs and a whole-block timing run shared the machine: lint 115 s, lint, test and elab 25.5 min (1,528 s), all checks 40.9 min (2,452 s), 7 of 7 passed, build folder 2.1 GB. Not measured on eight idle cores | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | current RTL, full default build: 1,514,551 cells, 180,423 flops, 196,200 um^2, worst setup slack 466.0 ps at WC before placement (linker lane into a distance unit), no failing endpoint. The APB read path now ends at the response flops, `paddr` to `prdata` flop 787.5 ps (it was the worst path, 46.6 ps to the `prdata` port, before the wait state). Units alone: APB register file 42,418 cells, 309.3 ps (`paddr` to the `prdata` flops 905.7 ps); commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 cells, all met in the earlier round | `make synth`, `make synth UNIT=...` |
-| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the RTL before the shared units were made generic: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in the 4,164 cycles then checked, outside three cycles of a set), in 1,810 s; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 669 s | `make gl` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | eleven units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. The output formatter (which missed hold by 117.5 ps under the old input model), the APB register file (which missed setup by 242.4 ps on its old combinational read path) and the event builder are being laid out again and have no figures yet; the other units are not laid out (see known issues) | `make pnr` |
+| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the current RTL: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in all 4,170 cycles checked), in 4,903 s with the unit libraries built one or two at a time for memory; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 745 s (`GL_CHECKS=test` and `GL_CHECKS=reset` run apart) | `make gl` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | twelve units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), output formatter (28,971), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. The APB register file (-1.7 ps of setup slack after global route, flow estimate) and the event builder (no violation after global route) have no finished layout after two attempts and are listed; the other units are not laid out (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
@@ -202,8 +202,8 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | formal proofs | every job proved | 7 of 7 jobs pass: readout walk of each lane (k-induction depth 3, 4 columns of 32 rows), candidate count (depth 7), Hough buffer lifetime over the whole front at `N_QPT` 8, `N_PHI` 16, `N_STUBS` 16 (depth 3), output FIFO order, single read and peak at full size (depth 3), the M08 mutant miter (depth 3) and the eqy proof of M29 | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, M29 by eqy on the formatter, both run by `make formal`), 2 waived with their reasons (M07, M28) | `make mutants` |
 | synthesis at 440 MHz | no negative slack at the slow corner | whole block on the current RTL: 1,585,472 cells, 208,740 flops, 208,668 um^2, no failing endpoint at WC before placement, worst setup slack 589.4 ps (live banks into fit lane 0's residual stage), `paddr` to the `prdata` flops 725.0 ps, the 16 read buffer selects separate flops (see the known issues). Every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration with the registered read path 236,574 cells (29,442 flops), 586.5 ps (`paddr` to the `prdata` flops 787.1 ps); Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_top`, `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
-| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | not run on a netlist of cells: the only whole-block netlist has the old APB read path (see the known issues); both checks passed on an RTL-level netlist, which checks the runner only | `make gl BLOCK=tf` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | the candidate counter passes at WC and BC (2,565 cells); the other units are in progress, not started, or past 40,000 cells and listed (see the known issues) | `make pnr PNR_UNITS=tf_hough_count` |
+| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | not run on a netlist of cells: the run on the current netlist was stopped for memory and time (see the known issues); both checks passed on an RTL-level netlist, which checks the runner only | `make gl BLOCK=tf` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | six units pass at WC and BC under both launch models for unit inputs: the candidate counter (2,565 cells), the Hough edge unit (6,505), the formatter (6,738), one layer of the stub store at `N_STUBS` 16 (13,176), the output lane with its register file macro (1,355 cells and the macro) and the status unit (3,058); worst setup slack 112.5 ps (edge unit) and worst hold slack 6.5 ps (output lane, BC). The Hough column and the readout lane have no finished layout, and the fit stages and the configuration's sub-units are past 40,000 cells and not laid out (see the known issues) | `make pnr PNR_UNITS="tf_hough_count tf_hough_stub tf_format tf_stub_store_layer tf_output tf_status"` |
 
 ## Known issues
 
@@ -213,7 +213,8 @@ without failing. The rest of the list is here.
 Dahlia-PF:
 
 - The full-design synthesis in the results table ran on the current RTL (`make synth`, 11,734 s with the module
-  hierarchy kept, peak 8.5 GB, while the machine was shared). `make gl` on its netlist was started but had not finished when these figures were written, so the gate-level row of the results table still gives the earlier netlist's checks.
+  hierarchy kept, peak 8.5 GB, while the machine was shared), and the gate-level row is from `make gl` on that
+  netlist.
 - The full-design timing in the results table is from before placement, with ideal clocks and unbuffered resets.
   Its hold report at BC shows flop-driven outputs such as `out_data` 23 ps short of the 68 ps that
   `syn/constraint.sdc` asks an output to hold after the edge. The laid-out units, whose outputs have the same
@@ -236,6 +237,7 @@ Dahlia-PF:
   | pile-up weight | 9,430 | 382.9 | 19.0 | 1036.6 | 29.9 | 57.1 | 3.90 |
   | region route | 15,480 | 480.9 | 23.2 | 1055.6 | 47.8 | 117.2 | 5.40 |
   | vertex | 28,021 | 724.0 | 47.3 | 1237.7 | 28.7 | 129.2 | 7.62 |
+  | output formatter | 28,971 | 697.0 | 92.1 | 1107.8 | 50.7 | about 188, in two parts | 10.04 |
 
   The pile-up weight unit and the output formatter have about 2,400 and 4,500 ports, more than the die edge takes at
   50% utilization, so they are laid out at 25%. The first layout of the pile-up sum missed hold: its first adder
@@ -250,20 +252,30 @@ Dahlia-PF:
   tree, so `syn/constraint.sdc` now launches the inputs of a unit laid out alone (never the block's top-level
   ports) from a virtual clock whose source latency is 175 ps, the smallest BC insertion delay of the formatter's
   own tree (175.6 to 233.1 ps at BC and 265.6 to 328.4 ps at WC, measured on a placement of the formatter with the
-  flow's clock tree step). With that model the second layout needed 7 hold buffers for 27 endpoints after the clock
-  tree and showed no setup or hold violation after global route (setup 760.2 ps, hold 51.3 ps, flow estimates
-  over both corners). Its detailed route had not finished when these figures were written. Units whose own tree is
-  shallower than 175 ps get a hold model that is optimistic by the difference, and `syn/pnr_report.py` prints
-  each unit's BC tree so that this can be seen. The APB register file now registers its response, and
-  `make synth UNIT=apb_regs` gives 42,418 cells with 309.3 ps of setup slack (905.7 ps from `paddr` to the
-  `prdata` flops). Its first layout since then, at 12% utilization for its 8,564 pins, fixed 3,151 hold endpoints
-  (-293.6 ps, from the counter and interrupt inputs) with 770 buffers and had 0.49 ps of setup slack after the
-  clock tree (flow estimate), and it was in detailed route when these figures were written. The earlier round
-  missed setup on the combinational read path by 242.4 ps after the clock tree. The event builder (33,292 cells)
-  is in its second attempt at 35% utilization and a placement density of 0.45, after the first was stopped in
-  detailed route at 447 violations. The second went through placement, the clock tree and global route and was
-  in detailed route with no violation reported in its first iteration when these figures were written. It has no
-  figures yet and is not counted as laid out.
+  flow's clock tree step). With that model the second layout passes at WC and BC with no DRC and no unrouted net (28,971 cells, setup
+  697.0 ps at WC and 1,107.8 ps at BC, hold 92.1 ps at WC and 50.7 ps at BC, under both launch models below). It
+  needed 7 hold buffers after the clock tree, whose BC insertion delay in the finished layout is 118.1 to 148.1 ps.
+  Its detailed route was stopped by the kernel once when the machine ran out of memory and was resumed from the
+  global route, so the run took 188 minutes in two parts, about 28 of them lost, with a peak of 10.04 GB. Units whose own tree is shallower than 175 ps would get a hold model that is optimistic by
+  the difference, so `syn/pnr_check.tcl` times every finished layout again with the unit inputs launched from the
+  unit's own tree (its smallest insertion delay for hold, its largest for setup, per corner), `syn/pnr_report.py`
+  reports the worse slack of the two models and prints each unit's BC tree, and a unit passes only under both.
+  The APB register file now registers its response, and `make synth UNIT=apb_regs` gives 42,418 cells with
+  309.3 ps of setup slack (905.7 ps from `paddr` to the `prdata` flops). Its layout at 12% utilization for its
+  8,564 pins has no result after two attempts: both fixed 3,151 hold endpoints after the clock tree (-293.6 ps,
+  from the counter and interrupt inputs) with 770 buffers and had 0.49 ps of setup slack there, and the second had
+  -1.7 ps of setup slack after global route (flow estimates, inputs launched at 175 ps); the first was stopped in
+  detailed route for time and the second was stopped there by the kernel when the machine ran out of memory. It
+  is listed as a miss with that best figure. The earlier round missed setup on the combinational read path by
+  242.4 ps after the clock tree. The event builder (33,292 cells) has no result after two attempts either: the
+  first was stopped in detailed route at 447 violations; the second, at 35% utilization and a placement density
+  of 0.45, fixed hold after the clock tree with 1,995 buffers and had no setup or hold violation after global
+  route (setup 285.6 ps, hold 40.4 ps, flow estimates), and its detailed route was stopped twice by the kernel
+  for memory. It is listed as a miss with that figure and is not counted as laid out.
+  The units laid out before the launch model for unit inputs existed (all in the table above but the output
+  formatter) were timed with their inputs launched at the ideal clock edge. On a port-to-flop path that is
+  pessimistic for hold and optimistic for setup by the unit's clock tree insertion delay, and they were not timed
+  again with the own-tree launch, so their setup figures on such paths are not shown to hold under it.
   The linker's resolve stage (98,800 cells), the commit engine (76,589), the sorter's merge (112,161) and ranking
   (258,264) stages and the lanes are above 40,000 cells, and the sorter has no smaller stage that stands alone as a
   module.
@@ -272,18 +284,17 @@ Dahlia-PF:
   testbench's own Verilator context, so `+verilator+rand+reset+2` and the seed reach them, and every instance gets
   values of its own. `make gl` checks this first on a probe of 16 ASAP7 flops that is converted and built exactly
   like a unit (it reads 00ff without the option, because its low eight flops are inverted, and 6491 and 03fc under
-  seeds 1 and 2). The full `make gl` has not been rerun since the probe was added. A run on the current netlist had
-  split and converted it but was still building its unit libraries, one at a time for memory, when these figures
-  were written. A unit above `GL_UNIT_CELLS` cells is built as its children's libraries instead, which Dahlia-PF's
+  seeds 1 and 2), and the probe passed in the run on the current netlist. Icarus needed more than 10.5 GB to compile the netlist for the reset check: its first start was stopped by the kernel at that size while layouts ran, and it passed when run again with more memory free. A unit above `GL_UNIT_CELLS` cells is built as its children's libraries instead, which Dahlia-PF's
   build does not use (no limit by default).
 - `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, a clean clone and an empty HOME) took 47.3 minutes for lint,
   test and elab and 78.6 minutes in all, within the 90 minutes that a two-core machine must meet, while synthesis and
   layout runs loaded the other six cores. In that run one track finder scenario (`apb_timing`) failed on a merge
-  slip in its generator and `make coverage` failed on an exclusion that pointed at a moved line. Both were fixed
-  afterwards, and that scenario and `make coverage` of both blocks then passed alone, but the whole `.ci/run` was
-  not repeated. It was not measured on eight idle cores after the speed-ups, so the aims of 10 and 30 minutes there
-  are not shown as met. The last eight-core figures, before the speed-ups, were 29.0 and 46.2 minutes on a shared
-  machine. The test stage is bound by its Verilator builds (89% of its job time on two cores).
+  slip in its generator and `make coverage` failed on an exclusion that pointed at a moved line; both were fixed.
+  The final tree's `.ci/run` passed every check (7 of 7) on the eight-core machine with `JOBS=4`, taking 25.5
+  minutes for lint, test and elab and 40.9 minutes in all while layouts and gate-level runs used the rest of the
+  machine. The two-core run was not repeated on the final tree, whose changes since are the Hough columns' select
+  flops and documents. Neither figure was taken on an idle machine, so the aims of 10 and 30 minutes on eight
+  cores are not shown as met. The test stage is bound by its Verilator builds (89% of its job time on two cores).
 - A boundary particle is output exactly once only under the conditions of the interface specification ("Boundary
   particles"). Outside them, for example when one of its objects is truncated in one region or another object lies
   in the linking cone, its energy can appear twice or not at all. This is how the specification defines linking in
@@ -310,25 +321,47 @@ Track finder:
   UNIT=tf_top`), and their worst path, through the column's cell multiplexers into the readout lane's candidate
   registers, has 1,455.7 ps to spare. In the earlier netlist, where the front held the 16 copies, synthesis had
   merged them into one flop that drove every column.
-- `make gl BLOCK=tf` has not run on a netlist of cells. The only whole-block netlist has the old APB read path,
-  which the current testbench rejects (it checks that `pready` stays low in the first access cycle), so the run was
-  stopped. The runner passed both checks on an RTL-level netlist of `dpf_tf_top` read with the flow's options,
+- `make gl BLOCK=tf` has not run on a netlist of cells. It was started on the netlist of the current RTL and
+  stopped while it converted the front, to leave the machine's memory to Dahlia-PF's gate-level reset check and the
+  layouts, because its unit libraries and its Icarus run (about 15 GB) could not finish in the time left. An
+  earlier netlist, with the old APB read path, was rejected by the current testbench (it checks that `pready`
+  stays low in the first access cycle). The runner passed both checks on an RTL-level netlist of `dpf_tf_top` read with the flow's options,
   which checks the runner but not the cells. The output FIFOs are the platform's 128 x 64 register file in the
   netlist, and the platform's Verilog model of it has other ports, so the gate-level runs use a model of our own
   with the Liberty ports and the RTL array's behaviour. The netlist is built with an `ORBIT_BX` of 3564, so the
   gate-level test runs with that orbit instead of the testbench's 72. The front (about 900,000 cells) would need
   around 15 GB as one library, so a unit above 400,000 cells (`GL_UNIT_CELLS`) has its own cells built with the top
   and each of its children built as a library.
-- Layout of the track finder's units (`make pnr`, the same `syn/config.mk` and `syn/constraint.sdc`): the candidate
-  counter (`tf_hough_count`, 2,565 cells after placement) passes at WC and BC (setup 1,142.3 and 1,293.5 ps, hold
-  35.5 and 36.8 ps, no DRC, none unrouted, 28.7 minutes, 1.36 GB). One Hough column (36,091 cells after
-  placement) had no setup or hold violation after global route (setup 54.3 ps, hold 36.2 ps, flow estimates) and
-  was in detailed route when these figures were written, and the status unit was in its flow. The readout lane,
-  the edge unit, the output lane, the formatter and one layer of the stub store at `N_STUBS` 16 (13,180 cells; the
-  whole store is 79,387 cells at that size) were not started. The fit stages (residual 51,041 cells, solve 73,013,
-  chi-squared 46,562) and the configuration's register file (78,371) and commit engine (158,556) at the track
-  finder's parameters are past 40,000 cells and have no size parameter that shrinks them, so they are listed and
-  not laid out. The design review's layout run for finding T5 stays open until these are done.
+- Layout of the track finder's units (`make pnr`, the same `syn/config.mk` and `syn/constraint.sdc`, two flow
+  cores, while the machine was shared). Slacks are the worse of the SDC's launch model for unit inputs and a launch
+  from the unit's own clock tree (see Dahlia-PF's layout issue). These units pass at WC and BC with every net
+  routed and no DRC violation:
+
+  | Unit | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes | Peak GB |
+  | --- | --- | --- | --- | --- | --- | --- | --- |
+  | candidate counter (`tf_hough_count`) | 2,565 | 1142.3 | 35.5 | 1293.5 | 36.8 | 28.7 | 1.36 |
+  | formatter (`tf_format`) | 6,738 | 263.2 | 59.4 | 898.2 | 32.1 | 69.7 | 2.53 |
+  | stub store, one layer at `N_STUBS` 16 (`tf_stub_store_layer`) | 13,176 | 579.7 | 105.1 | 979.5 | 52.0 | 98.8 | 4.41 |
+  | Hough edge unit (`tf_hough_stub`) | 6,505 | 112.5 | 42.2 | 823.5 | 33.0 | about 49, in two parts | 2.27 |
+  | output lane with its 128 x 64 register file macro (`tf_output`, at 20% utilization so that the macro fits) | 1,355 | 472.9 | 71.1 | 698.4 | 6.5 | 24.8 | 2.82 |
+  | status unit (`tf_status`) | 3,058 | 715.9 | 24.8 | 820.8 | 49.1 | 15.1, detailed route and reports only | 1.66 |
+
+  The other units have no finished layout. The flow's detailed route of a unit of 30,000 cells took 6 to 10 GB
+  here, and with the whole-block synthesis and the gate-level runs beside it, the machine's 24 GB ran out several
+  times: the kernel stopped the detailed routes of Dahlia-PF's output formatter, event builder and APB register
+  file and of the readout lane below, and the Hough column was stopped by hand to make room. One Hough column
+  (`tf_hough_column`, 35,818 cells, current RTL with its own read buffer select) had no setup or hold violation
+  after global route (setup 224.9 ps, hold 40.4 ps, flow estimates) when its detailed route was stopped. The
+  readout lane reads the cells of its 8 columns on 21,896 ports, about ten times what the edge of a die of its
+  size can place (the flow stops in pin placement), so it is laid out with 2 columns (`tf_readout_2col`, the same
+  walk over 32 rows); that layout reached global route with no violation (13,623 cells, setup 774.5 ps, hold
+  37.3 ps, flow estimates) and was then stopped by the kernel for memory. The detailed routes of the edge unit and
+  the status unit were stopped once for memory and resumed from their global route; the edge unit's minutes add
+  both parts, and the status unit's first part, from synthesis to global route, was not timed. The fit stages
+  (residual 51,041 cells, solve 73,013, chi-squared 46,562) and the configuration's register file (78,371) and commit
+  engine (158,556) at the track finder's parameters are past 40,000 cells, have no size parameter that shrinks them
+  and no sub-unit that stands alone, so they are listed and not laid out. The design review's layout run for
+  finding T5 stays open until these are done.
 - The output lane is synthesized with its FIFO as the platform's 128 x 64 register file, whose single Liberty file
   serves both corners, so the timing at the RAM is not corner-accurate. The hold report before placement shows
   flop-driven outputs 23 ps short of the SDC's output hold, as in Dahlia-PF's full-design run.
