@@ -27,6 +27,7 @@ if {[llength [get_ports -quiet clk]] > 0} {
       error "no clock tree latency for corner $corner"
     }
     puts [format "latency %s %.1f %.1f" $corner $low $high]
+    set tree($corner) [list $low $high]
   }
 } else {
   puts "latency none"
@@ -38,10 +39,7 @@ if {[llength [get_ports -quiet clk]] > 0} {
 # for setup. A unit passes only under both launch models.
 if {[llength [get_clocks -quiet clk_unit]] > 0} {
   foreach corner $::env(CORNERS) {
-    sta::redirect_string_begin
-    report_clock_latency -clocks clk -scenes $corner -digits 1
-    set text [sta::redirect_string_end]
-    regexp {\n\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency\n} $text -> low high
+    lassign $tree($corner) low high
     set_clock_latency -source -min $low [get_clocks clk_unit]
     set_clock_latency -source -max $high [get_clocks clk_unit]
     puts [format "own tree %s setup %.1f hold %.1f" $corner [sta::worst_slack -max -corner $corner] \

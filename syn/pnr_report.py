@@ -50,10 +50,9 @@ def read_check(path):
                 raise ReportError(f"cannot parse '{line}' in {path}")
             latency[found[1]] = (float(found[2]), float(found[3]))
         elif line.startswith("own tree "):
-            if line == "own tree none":
-                own_checked = True
-                continue
             own_checked = True
+            if line == "own tree none":
+                continue
             found = re.fullmatch(r"own tree (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+)", line)
             if not found:
                 raise ReportError(f"cannot parse '{line}' in {path}")
