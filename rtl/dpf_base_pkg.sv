@@ -39,6 +39,17 @@ package dpf_base_pkg;
   localparam logic [HDR_TYPE_W-1:0] TYPE_HAD = 4'h2;
   localparam logic [HDR_TYPE_W-1:0] TYPE_EM = 4'h3;
   localparam logic [HDR_TYPE_W-1:0] TYPE_MU = 4'h4;
+  // Type codes and header bits of the companion blocks, which Dahlia-PF itself never reads
+  /* verilator lint_off UNUSEDPARAM */
+  localparam logic [HDR_TYPE_W-1:0] TYPE_TOWER = 4'h5;
+  localparam logic [HDR_TYPE_W-1:0] TYPE_JET = 4'h6;
+  localparam int unsigned OH_EPOCH_LSB = 8;
+  localparam int unsigned OH_NOT_LEARNED = 16;
+  localparam int unsigned OH_SHORT = 17;
+  localparam int unsigned OH_LONG = 18;
+  localparam int unsigned OH_MISALIGNED = 19;
+  localparam int unsigned OH_TIMING = 20;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Link flags and epoch
   localparam int unsigned EPOCH_W = 8;

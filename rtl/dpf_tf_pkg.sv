@@ -80,14 +80,6 @@ package dpf_tf_pkg;
   localparam int unsigned TRK_CHARGE_LSB = 50;
   localparam int unsigned TRK_PATTERN_LSB = 51;
 
-  // Output header reserved bits
-  localparam int unsigned OH_EPOCH_LSB = 8;
-  localparam int unsigned OH_NOT_LEARNED = 16;
-  localparam int unsigned OH_SHORT = 17;
-  localparam int unsigned OH_LONG = 18;
-  localparam int unsigned OH_MISALIGNED = 19;
-  localparam int unsigned OH_TIMING = 20;
-
   // Per-event count widths
   localparam int unsigned CAND_W = 11;
   localparam int unsigned TRACKS_W = 7;
