@@ -254,10 +254,14 @@ A seed whose H/E passes is sent as an EM cluster. A seed that fails is counted i
 Hadronic clusters
 -----------------
 
-A tower is covered when it lies in the 3 x 3 of a sent EM cluster of the same event. Its residual is R = H when it
-is covered and R = E + H otherwise, saturated when its HCAL is, or when it is not covered and its ECAL is. Hadronic
-seeds use V = R and ``had_seed_thr``, and every hadronic seed is sent, with R3 = S3(R). So the energy of a tower
-reaches the two cluster links at most once.
+The EM seeds are also found, with the same rules and H/E test, in the three halo columns on each side of the core
+(columns 4 to 6 and 7 + ``N_CORE`` to 9 + ``N_CORE``). These halo clusters are never sent or counted here, because
+they are the clusters that the neighbouring sectors send, but they cover towers like the sent ones. A tower is
+covered when it lies in the 3 x 3 of an EM cluster of the same event that passes H/E, with its seed in columns 4 to
+9 + ``N_CORE``. Its residual is R = H when it is covered and R = E + H otherwise, saturated when its HCAL is, or when
+it is not covered and its ECAL is. Hadronic seeds use V = R and ``had_seed_thr``, and every hadronic seed is sent,
+with R3 = S3(R). So the energy of a tower reaches the two cluster links of the ring at most once, also where an EM
+cluster of one sector lies next to a hadronic cluster of the next.
 
 Cluster words
 -------------
@@ -283,8 +287,8 @@ A cluster word has the Dahlia-PF object layout (Dahlia-PF interface specificatio
      - 0
      - 0
    * - quality (49:46)
-     - bit 0 H/E passed (always 1), bit 1 isolated, bit 2 saturated, bit 3 0
-     - bit 2 saturated, others 0
+     - bit 0 H/E passed (always 1), bit 1 isolated, bit 2 E3 saturated, bit 3 0
+     - bit 2 R3 saturated, others 0
    * - 63:50
      - 0
      - 0
