@@ -13,6 +13,10 @@ BUILDS := default:6:24 r4:4:24 r5:5:24 r7:7:24 r8:8:24 r9:9:24 t16:6:16 t32:6:32
 # Track finder builds: tf_name:n_qpt:n_phi:n_stubs
 TF_BUILDS := tf_default:16:32:64 tf_q8:8:32:64 tf_q32:32:32:64 tf_p16:16:16:64 tf_p64:16:64:64 tf_s16:16:32:16
 
+# Calorimeter trigger builds: calo_name:n_eta:n_core:n_jets:out_delay
+CALO_BUILDS := calo_default:32:8:12:199 calo_e16:16:8:12:199 calo_c4:32:4:12:199 calo_dmin:32:8:12:142 \
+  calo_j4:32:8:4:199
+
 .PHONY: all lint test elab tables unit top weight regs model-test coverage formal mutants synth pnr gl clean
 
 all: lint test elab
@@ -20,14 +24,16 @@ all: lint test elab
 tables:
 	$(PYTHON) scripts/gen_tables.py rtl/dpf_tables_pkg.sv
 	$(PYTHON) scripts/gen_tf_tables.py rtl/dpf_tf_tables_pkg.sv
-	git diff --exit-code rtl/dpf_tables_pkg.sv rtl/dpf_tf_tables_pkg.sv
+	$(PYTHON) scripts/gen_calo_tables.py rtl/dpf_calo_tables_pkg.sv
+	git diff --exit-code rtl/dpf_tables_pkg.sv rtl/dpf_tf_tables_pkg.sv rtl/dpf_calo_tables_pkg.sv
 
 lint:
-	scripts/lint.sh $(BUILD)/results/lint $(BUILDS) $(TF_BUILDS)
+	scripts/lint.sh $(BUILD)/results/lint $(BUILDS) $(TF_BUILDS) $(CALO_BUILDS)
 
 elab:
 	scripts/elab.sh $(BUILD)/elab
 	scripts/elab.sh $(BUILD)/elab_tf dpf_tf_top rtl/dpf_tf.f
+	scripts/elab.sh $(BUILD)/elab_calo dpf_calo_top rtl/dpf_calo.f
 
 regs:
 	dv/tests/regs/run.sh

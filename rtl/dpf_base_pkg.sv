@@ -13,16 +13,19 @@ package dpf_base_pkg;
   localparam int unsigned COUNT_W = 10;
 
   // Object fields
+  // The calorimeter trigger leaves z0 at 0 and sets single quality bits, so it reads neither field's width.
   localparam int unsigned PT_W = 16;
   localparam int unsigned ETA_W = 10;
   localparam int unsigned PHI_W = 10;
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned Z0_W = 10;
   localparam int unsigned QUAL_W = 4;
+  localparam int unsigned OBJ_Z0_LSB = 36;
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned OBJ_PT_LSB = 0;
   localparam int unsigned OBJ_ETA_LSB = 16;
   localparam int unsigned OBJ_PHI_LSB = 26;
-  localparam int unsigned OBJ_Z0_LSB = 36;
   localparam int unsigned OBJ_QUAL_LSB = 46;
 
   // Link header

@@ -13,7 +13,6 @@ package dpf_calo_pkg;
   localparam int unsigned MAX_CORE = 8;
   localparam int unsigned MAX_COLUMNS = MAX_CORE + 2 * HALO;
   localparam int unsigned MAX_ETA = 32;
-  localparam int unsigned RING_TOWERS = 64;
   localparam int unsigned RING_W = 6;
   localparam int unsigned TOWER_SIZE = 16;
 
@@ -25,6 +24,7 @@ package dpf_calo_pkg;
 
   // Finder radii and the slot lag of each decision behind its centre row
   localparam int unsigned CLUSTER_RADIUS = 2;
+  localparam int unsigned COVER_HALO = 3;
   localparam int unsigned JET_RADIUS = 4;
   localparam int unsigned STRIP_OUTER = 7;
   localparam int unsigned EM_LAG = 2;
@@ -171,12 +171,6 @@ package dpf_calo_pkg;
   localparam int unsigned CC_APPLIED = 12;
   localparam int unsigned CC_COMMITS_REJECTED = 13;
   localparam int unsigned CC_LINK_BASE = 14;
-
-  // Ring tower of grid column j
-  function automatic logic [RING_W-1:0] dpf_calo_ring_tower(input logic [RING_W-1:0] sector_tower,
-                                                            input int unsigned column);
-    return RING_W'(sector_tower + RING_W'(column) - RING_W'(HALO));
-  endfunction
 
   // |eta| bin of grid row c, one per pair of rows at the same distance from the centre
   function automatic logic [ETA_BIN_W-1:0] dpf_calo_eta_bin(input int unsigned n_eta, input int unsigned row);

@@ -19,7 +19,7 @@ interface dpf_lane_if #(
   logic [3*LINKS-1:0] link_flags;
   logic timing_err;
   logic [COUNT_W-1:0] drops;
-  // The slot's own majority ID is read by the track finder only
+  // The slot's own majority ID is read by the companion blocks only
   /* verilator lint_off UNUSEDSIGNAL */
   logic major_valid;
   logic [EVENT_ID_W-1:0] major_id;

@@ -37,7 +37,10 @@ UNIT ?=
 unit_crc32 = dpf_crc32
 unit_deskew_fifo = dpf_deskew_fifo WIDTH 71 DEPTH 17
 unit_region_sorter = dpf_region_sorter DEPTH 24 INSERTS 2
-unit_commit_engine = dpf_commit_engine N_REGIONS 6
+# Both blocks' commit engine and register file are the same modules at 256 and 512 words, with more ports than
+# any die edge takes, so they are laid out at 16 words; the per-word logic is the same at every size.
+unit_commit_engine = dpf_commit_engine WORDS 16
+unit_apb_regs_w16 = dpf_apb_regs ADDR_W 8 WORDS 16 N_COUNTERS 16 INC_W 10
 unit_sort_rank = dpf_sort_rank N_CAND 56
 unit_sort_merge = dpf_sort_merge SLOT_W 6
 unit_linker_lane = dpf_linker_lane N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
@@ -47,6 +50,9 @@ unit_puppi_term = dpf_puppi_term ACC_W 54
 unit_puppi_sum = dpf_puppi_sum N 24 ACC_W 54
 unit_puppi_weight = dpf_puppi_weight ACC_W 54
 unit_linker_resolve = dpf_linker_resolve N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
+# The resolve stage at a reduced region (98,800 cells at the default); the resolution tables keep their 4,096 ports
+unit_linker_resolve_small = dpf_linker_resolve N_TRK 8 N_HAD 6 N_EM 4 N_MU 2
+utilization_linker_resolve_small = 25
 
 # The weight table, the output frame and the register file's shadow bank take about 2,400, 4,500 and 8,600 pins,
 # which at 50% utilization is more than the die edge takes. The register file needs a perimeter of 822 um.
@@ -114,6 +120,11 @@ macros_tf_top = fakeregfile_128x64
 unit_tf_config = dpf_tf_config_flat N_QPT 16 N_PHI 32 N_STUBS 64 ORBIT_BX 3564
 list_tf_config = rtl/dpf_tf.f
 wrap_tf_config = syn/wrap/dpf_tf_config_flat.sv
+
+# The whole calorimeter trigger at its default build, with the three output FIFOs as register file macros
+unit_calo_top = dpf_calo_top N_ETA 32 N_CORE 8 N_JETS 12 OUT_DELAY 199 ORBIT_BX 3564
+list_calo_top = rtl/dpf_calo.f
+macros_calo_top = fakeregfile_128x64
 
 # Track finder units for layout
 # The whole stub store is past 40,000 cells even at 16 stubs, so one layer stands for the six identical ones. Its

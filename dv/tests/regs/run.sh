@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Checks that sw/dpf_regs.h agrees with dpf_pkg and sw/dpf_tf_regs.h with dpf_tf_pkg
+# Checks that sw/dpf_regs.h agrees with dpf_pkg, sw/dpf_tf_regs.h with dpf_tf_pkg and sw/dpf_calo_regs.h with
+# dpf_calo_pkg
 set -euo pipefail
 
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
@@ -47,4 +48,6 @@ check sw/dpf_regs.h check_regs.c dump_pkg.sv dpf_pkg \
   "$root/rtl/dpf_base_pkg.sv" "$root/rtl/dpf_tables_pkg.sv" "$root/rtl/dpf_pkg.sv" || status=1
 check sw/dpf_tf_regs.h check_tf_regs.c dump_tf_pkg.sv dpf_tf_pkg \
   "$root/rtl/dpf_base_pkg.sv" "$root/rtl/dpf_tf_tables_pkg.sv" "$root/rtl/dpf_tf_pkg.sv" || status=1
+check sw/dpf_calo_regs.h check_calo_regs.c dump_calo_pkg.sv dpf_calo_pkg \
+  "$root/rtl/dpf_base_pkg.sv" "$root/rtl/dpf_calo_tables_pkg.sv" "$root/rtl/dpf_calo_pkg.sv" || status=1
 exit $status
