@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Self-checking tests in one job pool: run_tests.sh BUILD [GROUP...], groups unit, top, regs, model-test, weight and tf
+# Self-checking tests in one job pool: run_tests.sh BUILD [GROUP...], groups unit, top, regs, model-test, weight, tf
+# and calo
 set -euo pipefail
 cd "$(dirname "$0")/.."
 build=$(realpath -m "${1:-build}")
 shift $(($# > 0 ? 1 : 0))
-groups=" ${*:-unit top regs model-test weight tf} "
+groups=" ${*:-unit top regs model-test weight tf calo} "
 
 # Unit benches: bench regions tracks
 units=(
@@ -32,11 +33,20 @@ mapfile -t tf_tops < <(grep -v -e '^#' -e '^[[:space:]]*$' dv/tf/tf_tests.txt)
   exit 1
 }
 
+# Calorimeter trigger tests: scenario n_eta n_core n_jets out_delay
+mapfile -t calo_tops < <(grep -v -e '^#' -e '^[[:space:]]*$' dv/calo/calo_tests.txt)
+[ ${#calo_tops[@]} -gt 0 ] || {
+  echo "no tests in dv/calo/calo_tests.txt" >&2
+  exit 1
+}
+
 # Sizes, most scenarios first
 mapfile -t sizes < <(printf '%s\n' "${tops[@]}" | awk '{ print $2, $3 }' | sort | uniq -c | sort -k1,1nr -s |
   awk '{ print $2, $3 }')
 mapfile -t tf_sizes < <(printf '%s\n' "${tf_tops[@]}" | awk '{ print $2, $3, $4 }' | sort | uniq -c |
   sort -k1,1nr -s | awk '{ print $2, $3, $4 }')
+mapfile -t calo_sizes < <(printf '%s\n' "${calo_tops[@]}" | awk '{ print $2, $3, $4, $5 }' | sort | uniq -c |
+  sort -k1,1nr -s | awk '{ print $2, $3, $4, $5 }')
 
 # Top-level builds, each followed by its scenarios, then the units. The pool starts the first job that is
 # ready, so the scenarios of a finished build go ahead of the jobs listed after them.
@@ -75,6 +85,23 @@ job_list() {
     echo "tf_chain - dv/tf/chain/run_chain.sh"
     echo "tf_model_test - python3 -m unittest discover -s dv/tf/model"
     echo "tf_accuracy - python3 dv/tf/model/tf_accuracy.py"
+  fi
+  if [[ $groups == *" calo "* ]]; then
+    for size in "${calo_sizes[@]}"; do
+      read -r n_eta n_core n_jets out_delay <<<"$size"
+      tag=e${n_eta}_c${n_core}_j${n_jets}_d${out_delay}
+      echo "calo_build_$tag - dv/calo/run_calo.sh $n_eta $n_core $n_jets $out_delay"
+      for test in "${calo_tops[@]}"; do
+        read -r name test_eta test_core test_jets test_delay <<<"$test"
+        [ "$test_eta $test_core $test_jets $test_delay" != "$size" ] ||
+          echo "calo_${name}_$tag calo_build_$tag dv/calo/run_calo.sh $n_eta $n_core $n_jets $out_delay $name"
+      done
+    done
+    # The pool splits a job line on spaces without removing quotes, so the pattern goes unquoted
+    echo "calo_chain - dv/calo/chain/run_chain.sh chain"
+    echo "calo_chain_particles - dv/calo/chain/run_chain.sh particles"
+    echo "calo_model_test - python3 -m unittest discover -s dv/calo/model -p test_calo_*.py"
+    echo "calo_accuracy - python3 dv/calo/model/calo_accuracy.py"
   fi
   if [[ $groups == *" unit "* ]]; then
     for unit in "${units[@]}"; do

@@ -2,7 +2,6 @@
 """Write the stimulus and expected files of one track finder test scenario."""
 
 import argparse
-import copy
 import os
 import sys
 import zlib
@@ -10,23 +9,13 @@ import zlib
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import tf_model as m  # noqa: E402
+from block_stim import (ScenarioError, counter_changes, event_id, next_marker, probe, require,  # noqa: E402,F401
+                        require_all_checked)
+from block_stim import apb_timing as block_apb_timing  # noqa: E402
 from tf_stim import Scenario, kept_stubs  # noqa: E402
 
 
-class ScenarioError(AssertionError):
-    """The model shows that a scenario misses what it was written to cover."""
-
-
-def require(condition, text):
-    if not condition:
-        raise ScenarioError(text)
-
-
 # Helpers
-
-def event_id(base, k):
-    return (base + k) & 0xFFFF
-
 
 def pad(sc, layers, size=64):
     """Noise stubs up to size per layer, then cut at size."""
@@ -763,28 +752,6 @@ def resets(sc):
 LIVE_SECTOR_PHI = m.LIVE_BASE + 4 * m.W_SECTOR_PHI
 
 
-def probe(sc, centre, registers, parity=0, reach=4, first=0):
-    """Reads every third cycle from centre - reach to centre + reach, on the cycles of one phase, taking the
-    registers in turn from registers[first]. Cycles too close to another transfer are skipped."""
-    reads = []
-    for cycle in range(centre - reach, centre + reach + 1):
-        if (cycle - centre - parity) % m.APB_SPACING or not sc.apb_free(cycle):
-            continue
-        reads.append(sc.read(cycle, registers[(first + len(reads)) % len(registers)], exact=True))
-    return reads
-
-
-def require_all_checked(sc):
-    unchecked = ["%03x in cycle %d" % (op.addr, op.cycle) for op in sc.stim.apb if not op.write and op.data is None]
-    require(not unchecked, "reads left unchecked: " + ", ".join(unchecked[:8]))
-
-
-def next_marker(sc, cycle):
-    """First orbit marker of the timing source at or after cycle."""
-    period = sc.build.orbit_cycles
-    return sc.stim.timing_start + -(-(cycle - sc.stim.timing_start) // period) * period
-
-
 def traffic(sc, slots, base):
     for k in range(slots):
         sc.send_event(k, sc.physics.event([sc.physics.track(pt_min=3.0)], noise=1), event_id(base, k))
@@ -969,150 +936,26 @@ def register_edges(sc):
     return check
 
 
-def counter_changes(sc, counters):
-    """Cycles from which each counter shows a new value, from a model run of the stimulus as it stands."""
-    trial = copy.deepcopy(sc.stim)
-    trial.end = sc.last_activity + m.HEADER_CYCLE + m.LANE_TRACKS + m.SLOT_CYCLES
-    model = m.Model(trial)
-    model.run()
-    candidates = {event.header_cycle + 1 for event in model.events}
-    candidates |= {cycle + 1 for cycle in model.marker_errors}
-    candidates |= {cycle + 1 for cycle, _ in model.decisions}
-    changes = {}
-    for addr in counters:
-        changes[addr] = [cycle for cycle in sorted(candidates)
-                         if model._counter(addr, cycle) != model._counter(addr, cycle - 1)]
-    return changes
+def apb_traffic(sc, k):
+    if k % 4 == 0:
+        layers = pad(sc, sc.physics.event([sc.physics.track(pt_min=3.0) for _ in range(30)]))
+    elif k % 4 == 2:
+        jet = sc.physics.jet(58, pt_min=3.0, pt_max=12.0, charge=1 if k % 8 == 2 else -1, width=0.2)
+        layers = sc.physics.event(jet)
+    else:
+        layers = sc.physics.event([sc.physics.track(pt_min=2.0) for _ in range(3)], noise=2)
+    if k % 3 == 1:
+        layers[(k // 3) % m.N_LAYERS] = None
+    sc.send_event(k, layers, event_id(0x3000, k))
+    if k % 5 == 2 and k % 2:
+        sc.put(sc.slot_start(k) + 50, k % m.N_LAYERS, 1, m.stub_word(*sc.physics.noise_stub(k % m.N_LAYERS)))
 
 
 def apb_timing(sc):
     """Transfers at the minimum spacing, reads of every register class whose value changes in their decode or their
     completion cycle, and rst_apb and rst_core in the decode cycle, in the completion cycle and just before a
     decode."""
-    sc.start()
-    r = sc.rng
-    gap = m.APB_SPACING
-    sc.write(10, m.REG_IRQ_MASK, 0xF, exact=True)
-    runs = []
-    triplets = []
-    resets = []
-
-    def run_of(accesses):
-        ops = []
-        for access, write, addr, data in accesses:
-            if write:
-                ops.append(sc.write(access, addr, data, exact=True))
-            else:
-                ops.append(sc.read(access, addr, exact=True))
-        runs.append(ops)
-        return ops
-
-    def triplet(addr, change, case):
-        """Reads of addr in the access cycles A - gap, A and A + gap, where the value changes from A (decode) or
-        from A + 1 (completion)."""
-        access = change if case == "decode" else change - 1
-        ops = [sc.read(access + gap * i, addr, exact=True) for i in (-1, 0, 1)]
-        triplets.append((addr, case, change, ops))
-
-    # back-to-back at the minimum spacing: read, write and read of the same register, then constants
-    cycle = 40
-    written = []
-    for addr, value in ((m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, 77), (m.REG_EXPECTED_CRC, 0x1234ABCD),
-                        (m.REG_IRQ_MASK, 0x5)):
-        ops = run_of([(cycle, False, addr, None), (cycle + gap, True, addr, value),
-                      (cycle + 2 * gap, False, addr, None)])
-        written.append((ops, value))
-        cycle += 3 * gap
-    sc.shadow[m.W_SECTOR_PHI] = 77
-    run_of([(cycle + gap * i, write, addr, 0) for i, (write, addr) in enumerate(
-        ((False, m.REG_ID), (False, m.REG_BUILD0), (False, m.REG_BUILD1), (False, m.REG_CTRL), (True, m.REG_ID),
-         (False, m.REG_ID), (True, m.REG_STATUS), (False, m.REG_STATUS), (False, m.REG_IRQ_STATUS),
-         (False, m.REG_IRQ_MASK), (False, LIVE_SECTOR_PHI)))])
-
-    # commits whose copy end and decision fall on reads of LAST_CRC, STATUS, LIVE, IRQ_STATUS and the commit
-    # counters
-    plan = [(True, (m.REG_LAST_CRC, "decode"), (m.REG_STATUS, "decode")),
-            (True, (m.REG_LAST_CRC, "completion"), (m.REG_STATUS, "completion")),
-            (True, (m.REG_STATUS, "decode"), (LIVE_SECTOR_PHI, "decode")),
-            (True, (m.REG_STATUS, "completion"), (LIVE_SECTOR_PHI, "completion")),
-            (True, None, (m.REG_IRQ_STATUS, "decode")),
-            (True, None, (m.REG_IRQ_STATUS, "completion")),
-            (True, None, (m.REG_CNT_APPLIED, "decode")),
-            (True, None, (m.REG_CNT_APPLIED, "completion")),
-            (False, None, (m.REG_CNT_COMMITS_REJECTED, "decode")),
-            (False, None, (m.REG_CNT_COMMITS_REJECTED, "completion"))]
-    decisions = []
-    now = sc.slot_start(2)
-    for index, (good, at_copy, at_decision) in enumerate(plan):
-        boundary = sc.boundary_after(now + m.COPY_WORDS + 500)
-        copy_end = boundary - 200
-        at = sc.commit(copy_end - m.COPY_WORDS - 1, [(m.W_SECTOR_PHI, 100 + 50 * index)], good=good, exact=True)
-        _, planned_copy, decision = sc.commit_plan(at)
-        require(planned_copy == copy_end, "the copy of the COMMIT in cycle %d does not end in cycle %d" %
-                (at, copy_end))
-        decisions.append((decision, good))
-        if at_copy is not None:
-            triplet(at_copy[0], copy_end + 1, at_copy[1])
-        triplet(at_decision[0], decision + 1, at_decision[1])
-        sc.write(decision + 40, m.REG_IRQ_STATUS, m.IRQ_APPLIED | m.IRQ_REJECTED, strb=0x1)
-        now = decision + 60
-
-    # traffic whose events change every counter, and marker errors for CNT_TIMING
-    first = sc.slot_of(now) + 2
-    last = first + 60
-    for k in range(first, last):
-        if k % 4 == 0:
-            layers = pad(sc, sc.physics.event([sc.physics.track(pt_min=3.0) for _ in range(30)]))
-        elif k % 4 == 2:
-            jet = sc.physics.jet(58, pt_min=3.0, pt_max=12.0, charge=1 if k % 8 == 2 else -1, width=0.2)
-            layers = sc.physics.event(jet)
-        else:
-            layers = sc.physics.event([sc.physics.track(pt_min=2.0) for _ in range(3)], noise=2)
-        if k % 3 == 1:
-            layers[(k // 3) % m.N_LAYERS] = None
-        sc.send_event(k, layers, event_id(0x3000, k))
-        if k % 5 == 2 and k % 2:
-            sc.put(sc.slot_start(k) + 50, k % m.N_LAYERS, 1, m.stub_word(*sc.physics.noise_stub(k % m.N_LAYERS)))
-    for k in (first + 10, first + 30):
-        sc.marker(sc.slot_start(k) + 30, 1, 0)
-    counters = sorted(m.EVENT_COUNTERS) + [m.REG_CNT_TIMING]
-    changes = counter_changes(sc, counters)
-    window = range(sc.slot_start(first), sc.slot_start(last) + m.HEADER_CYCLE)
-
-    # counters with the fewest changes take their places first
-    in_window = {addr: [change for change in changes[addr] if change in window] for addr in counters}
-    for addr in sorted(counters, key=lambda addr: len(in_window[addr])):
-        for case in ("decode", "completion"):
-            offset = 0 if case == "decode" else -1
-            spots = [change for change in in_window[addr]
-                     if all(sc.apb_free(change + offset + gap * i) for i in (-1, 0, 1))]
-            require(spots, "no free change of counter %03x for a read in its %s cycle" % (addr, case))
-            triplet(addr, spots[0], case)
-
-    # resets in the decode cycle, in the completion cycle and just before a decode
-    start = sc.slot_start(last) + m.HEADER_CYCLE + 300
-    length = 3
-    cases = [(0, 1, "decode", True, m.REG_IRQ_MASK, 0x9), (0, 1, "decode", False, m.REG_IRQ_MASK, None),
-             (0, 1, "completion", True, m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, 21),
-             (0, 1, "completion", False, m.REG_EXPECTED_CRC, None), (0, 1, "completion", True, m.REG_CTRL, 1),
-             (0, 1, "after", False, m.REG_EXPECTED_CRC, None),
-             (0, 1, "after", True, m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, 22),
-             (1, 0, "decode", False, LIVE_SECTOR_PHI, None), (1, 0, "decode", True, m.REG_CTRL, 1),
-             (1, 0, "completion", False, LIVE_SECTOR_PHI, None), (1, 0, "completion", True, m.REG_CTRL, 1),
-             (1, 0, "after", False, LIVE_SECTOR_PHI, None), (1, 0, "after", False, m.REG_CNT_EVENTS, None)]
-    for core, apb, case, write, addr, data in cases:
-        access = start
-        pulse = {"decode": access, "completion": access + 1, "after": access - length}[case]
-        sc.write(start - 30, m.REG_EXPECTED_CRC, r.getrandbits(32))
-        op = sc.write(access, addr, data, exact=True) if write else sc.read(access, addr, exact=True)
-        sc.reset(pulse, core, apb, length)
-        resets.append((core, case, op, access, pulse + length))
-        start += 2000 if core else 400
-    sc.finish()
-
-    def check(model):
-        m.stimulus.check_apb_timing(require, runs, gap, written, triplets, decisions, dict(model.decisions), resets)
-    return check
+    return block_apb_timing(sc, apb_traffic, m.W_SECTOR_PHI)
 
 
 def stub_overrun(sc):

@@ -30,9 +30,13 @@ has made, so a scenario can place reads and resets on any phase of a commit.
 
 import math
 import os
-import random
+import sys
 
 import tf_model as m
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "common"))
+
+import block_stim  # noqa: E402
 
 
 # Physics
@@ -188,208 +192,23 @@ def kept_stubs(layers, n_stubs=64):
 
 # Scenarios
 
-class Scenario:
-    """Traffic, APB and reset schedule of one test, on the slot grid of the first lock."""
+class Scenario(block_stim.Scenario):
+    """Traffic, APB and reset schedule of one track finder test, on the slot grid of the first lock."""
+
+    model_class = m.Model
+    stimulus_class = m.Stimulus
 
     def __init__(self, build, seed, comment, **physics):
-        self.build = build
-        self.stim = m.Stimulus(build)
-        self.stim.comments.append(comment)
-        self.rng = random.Random(seed)
+        super().__init__(build, seed, comment)
         self.physics = Physics(self.rng, **physics)
-        self.lock = None
-        self.apb_cycles = set()
-        self.shadow = m.default_words(build.n_qpt)
-        self.last_activity = 0
-        self.epochs = {}
-        self.flips = []
-
-    # schedule
-
-    def start(self, release=8, timing=20):
-        """Both resets from cycle 0 to release - 1, and the timing source from cycle timing."""
-        self.stim.reset(0, 1, 1)
-        self.stim.reset(release, 0, 0)
-        self.stim.timing(timing)
-        self.lock = timing
-
-    def reset(self, cycle, core, apb, length=5):
-        """A reset pulse on rst_core, rst_apb or both for length cycles from cycle. Either reset aborts a pending
-        commit, and a core reset also loses the events that a flip before it left in flight."""
-        self.stim.reset(cycle, core, apb)
-        self.stim.reset(cycle + length, 0, 0)
-        self.last_activity = max(self.last_activity, cycle + length)
-        if apb:
-            self.apb_cycles.update(range(cycle, cycle + length))
-            self.shadow = m.default_words(self.build.n_qpt)
-        if core:
-            self.flips = [(access, boundary) for access, boundary in self.flips if access >= cycle + length]
-        elif apb:
-            self.flips = [(access, boundary) for access, boundary in self.flips
-                          if access >= cycle + length or boundary <= cycle]
-
-    def timing(self, cycle):
-        """Restart the timing source at cycle; later slots follow lock(cycle)."""
-        self.stim.timing(cycle)
-
-    def relock(self, cycle):
-        """Use the slot grid of a lock at cycle for slot_start and slot_bx from now on."""
-        self.lock = cycle
-
-    def marker(self, cycle, bx, orbit):
-        self.stim.marker_override(cycle, bx, orbit)
-        self.last_activity = max(self.last_activity, cycle)
-
-    def slot_start(self, k):
-        return self.lock + m.SLOT_CYCLES * (k + 1)
-
-    def slot_bx(self, k):
-        return ((k + 1) * m.SLOT_BX) % self.build.orbit_bx
-
-    def slot_of(self, cycle):
-        return (cycle - self.lock) // m.SLOT_CYCLES - 1
-
-    def slot_after(self, cycle):
-        """First slot whose start is at or after cycle."""
-        return max(0, -(-(cycle - self.lock) // m.SLOT_CYCLES) - 1)
-
-    def boundary_after(self, cycle):
-        """First orbit boundary at or after cycle."""
-        period = self.build.orbit_cycles
-        n = max(1, -(-(cycle - self.lock) // period))
-        return self.lock + n * period
-
-    def finish(self, tail=0):
-        """End of run: the last event sent is out, with tail cycles more."""
-        self.stim.end = self.last_activity + m.HEADER_CYCLE + m.LANE_TRACKS + m.SLOT_CYCLES + 2 + tail
-
-    # APB
-
-    def apb_free(self, cycle):
-        return not any(abs(c - cycle) < m.APB_SPACING for c in self.apb_cycles)
-
-    def _free(self, cycle, exact):
-        while not self.apb_free(cycle):
-            if exact:
-                raise ValueError("APB cycle %d is taken" % cycle)
-            cycle += 1
-        self.apb_cycles.add(cycle)
-        self.last_activity = max(self.last_activity, cycle)
-        return cycle
-
-    def write(self, cycle, addr, data, strb=0xF, exact=False):
-        """APB write with its access phase in cycle (or the next free cycle). Returns the transfer."""
-        return self.stim.write(self._free(cycle, exact), addr, data, strb)
-
-    def read(self, cycle, addr, exact=False):
-        return self.stim.read(self._free(cycle, exact), addr)
-
-    def shadow_write(self, cycle, index, data, strb=0xF, exact=False):
-        op = self.write(cycle, m.SHADOW_BASE + 4 * index, data, strb, exact)
-        mask = 0
-        for byte in range(4):
-            if strb >> byte & 1:
-                mask |= 0xFF << (8 * byte)
-        self.shadow[index] = ((self.shadow[index] & ~mask) | (data & mask)) & m.word_mask(index)
-        return op
 
     def software_changes(self, **kw):
         """(index, value) of the words where software_words differs from the shadow as this scenario wrote it."""
         target = m.software_words(self.build.n_qpt, self.build.n_phi, **kw)
         return [(i, v) for i, v in enumerate(target) if v != self.shadow[i]]
 
-    def commit_plan(self, access):
-        """(drain end, copy end, decision cycle) of a COMMIT accepted in access. The events of the bank that the
-        last flip left are in flight up to the header of the slot before the flip."""
-        drain = access + 1
-        for _, boundary in self.flips:
-            if boundary <= access:
-                drain = max(drain, boundary - m.SLOT_CYCLES + m.HEADER_CYCLE + 1)
-        copy_end = drain + m.COPY_WORDS
-        return drain, copy_end, self.boundary_after(copy_end + 1) - 1
-
-    def apply_boundary(self, access):
-        """Orbit boundary at which a commit accepted in access applies or is rejected."""
-        return self.commit_plan(access)[2] + 1
-
-    def commit(self, cycle, words, good=True, exact=False):
-        """Shadow writes of (index, value) pairs, EXPECTED_CRC and COMMIT from cycle on, or with exact the COMMIT
-        in cycle and the writes before it. A bad commit gets a CRC with one bit flipped. Returns the COMMIT
-        access cycle."""
-        if exact:
-            cycle -= m.APB_SPACING * (len(words) + 1)
-        for index, value in words:
-            cycle = self.shadow_write(cycle, index, value, exact=exact).cycle + m.APB_SPACING
-        crc = m.words_crc(self.shadow)
-        if not good:
-            crc ^= 1 << self.rng.randrange(32)
-        cycle = self.write(cycle, m.REG_EXPECTED_CRC, crc, exact=exact).cycle + m.APB_SPACING
-        op = self.write(cycle, m.REG_CTRL, 1, exact=exact)
-        if good:
-            self.flips.append((op.cycle, self.apply_boundary(op.cycle)))
-        return op.cycle
-
-    def commit_done(self, access):
-        """First cycle after the commit accepted in access: the orbit boundary of its decision."""
-        return self.apply_boundary(access)
-
-    def read_counters(self, cycle):
-        for addr in sorted(m.EVENT_COUNTERS) + [m.REG_CNT_TIMING, m.REG_CNT_APPLIED, m.REG_CNT_COMMITS_REJECTED]:
-            cycle = self.read(cycle, addr).cycle + m.APB_SPACING
-        return cycle
-
-    def read_ids(self, cycle):
-        for addr in (m.REG_ID, m.REG_BUILD0, m.REG_BUILD1, m.REG_STATUS):
-            cycle = self.read(cycle, addr).cycle + m.APB_SPACING
-        return cycle
-
-    # links
-
-    def header(self, link, count, bx, event_id):
-        return (count & 0xFF) | ((bx & 0xFFF) << 32) | ((event_id & 0xFFFF) << 44) | ((m.STUB_TYPE_BASE + link) << 60)
-
-    def put(self, cycle, link, eoe, word):
-        self.stim.word(cycle, link, eoe, word)
-        self.last_activity = max(self.last_activity, cycle)
-
-    def send(self, k, link, words, event_id, offset=0, count=None, bx=None, eoe=True, gap_after=None):
-        """Header at S + offset and its stub words in the following cycles, eoe on the last word. Returns the cycle
-        after the last word."""
-        start = self.slot_start(k) + offset
-        count = len(words) if count is None else count
-        bx = self.slot_bx(k) if bx is None else bx
-        self.put(start, link, int(eoe and not words), self.header(link, count, bx, event_id))
-        cycle = start + 1
-        for i, word in enumerate(words):
-            if gap_after is not None and i == gap_after:
-                cycle += 1
-            self.put(cycle, link, int(eoe and i == len(words) - 1), word)
-            cycle += 1
-        return cycle
-
     def send_event(self, k, layers, event_id, offsets=None):
         """One frame per link; a link whose entry is None sends nothing."""
         for link in range(m.N_LAYERS):
             if layers[link] is not None:
                 self.send(k, link, layers[link][:m.MAX_LINK_OBJ], event_id, 0 if offsets is None else offsets[link])
-
-    def expect_epoch(self, k, epoch):
-        """The event of slot k must carry this epoch; run() checks it."""
-        self.epochs[self.slot_start(k)] = epoch
-
-    # output
-
-    def run(self, out_dir, name):
-        """Runs the model and writes NAME.stim and NAME.exp into out_dir. Returns the model."""
-        model = m.Model(self.stim)
-        model.run()
-        for event in model.events:
-            if event.start in self.epochs and event.epoch != self.epochs[event.start]:
-                raise AssertionError("slot at %d carries epoch %d, planned %d" % (event.start, event.epoch,
-                                                                                 self.epochs[event.start]))
-        os.makedirs(out_dir, exist_ok=True)
-        with open(os.path.join(out_dir, name + ".stim"), "w") as handle:
-            handle.write("\n".join(self.stim.lines()) + "\n")
-        with open(os.path.join(out_dir, name + ".exp"), "w") as handle:
-            handle.write("\n".join(["# " + c for c in self.stim.comments] + model.expected_lines()) + "\n")
-        return model
