@@ -59,13 +59,15 @@ weight:
 test:
 	scripts/run_tests.sh $(BUILD)
 
-# Dahlia-PF's table, then the track finder's; both run even when the first fails. The baselines run in
+# Dahlia-PF's table, then the track finder's and the calorimeter trigger's; each runs even when one before fails. The baselines run in
 # the test build folder, whose builds they share.
 mutants:
 	status=0; \
 	MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants || status=1; \
 	MUTANT_TABLE=mutants/tf_table.csv MUTANT_WAIVERS=mutants/tf_waivers.csv MUTANT_PROVED=mutants/tf_proved.txt \
 	  MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants_tf || status=1; \
+	MUTANT_TABLE=mutants/calo_table.csv MUTANT_WAIVERS=mutants/calo_waivers.csv \
+	  MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants_calo || status=1; \
 	exit $$status
 
 # Full default build, or one unit of syn/config.mk with UNIT=name

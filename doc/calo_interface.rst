@@ -47,7 +47,7 @@ Build parameters
      - cycles from the slot start to the output headers
    * - ``ORBIT_BX``
      - 3564
-     - multiple of 6, at least 36
+     - multiple of 6, 36 to 4092
      - bunch crossings per orbit
 
 We write ``C`` for ``N_CORE`` + 14, the number of grid columns (22 at the default), and ``H`` for ``N_ETA`` / 2.
@@ -230,7 +230,7 @@ Local maxima
 
 A core tower (c, j) is a seed of value V (E for EM clusters, the residual R for hadronic clusters, T for jets) and
 radius r (2 for clusters, 4 for jets) when V(c, j) is at least the seed threshold and, for every other position
-(c', j') with |c' - c| <= r and |j' - j| <= r:
+(c', j') with \|c' - c\| <= r and \|j' - j\| <= r:
 
 * V(c, j) > V(c', j') when (c', j') comes before (c, j) in raster order, that is c' < c, or c' = c and j' < j;
 * V(c, j) >= V(c', j') when it comes after.
@@ -307,7 +307,7 @@ Jet seeds use V = T, radius 4 and ``jet_seed_thr``. For a seed at (c, j):
   over columns j - 4 to j + 4, and columns j + 5 to j + 7 and columns j - 7 to j - 5, each over rows c - 4 to c + 4;
 * the pile-up estimate pu is the sum of the four strip sums minus the largest strip sum;
 * sub = raw - pu when raw > pu, and 0 otherwise;
-* the |eta| bin is b = c - H when c >= H, and H - 1 - c otherwise;
+* the \|eta\| bin is b = c - H when c >= H, and H - 1 - c otherwise;
 * the Et bin k is the number of the seven edges ``et_edge``\[0..6] that are at most sub (the edges need not be in
   order);
 * pT = 0xFFFF when S9(T) is saturated, and min(0xFFFF, (sub x ``calib``\[b][k] + 64) >> 7) otherwise.

@@ -122,7 +122,7 @@ module dpf_calo_jet_finder
     end
     for (int unsigned col = 0; col < COLUMNS; col++) begin
       total_q[col] <= TOTAL_W'(window.rows[0].towers[col].ecal) + TOTAL_W'(window.rows[0].towers[col].hcal);
-      sat_q[col] <= window.rows[0].towers[col].sat_e | window.rows[0].towers[col].sat_h;
+      sat_q[col]   <= window.rows[0].towers[col].sat_e | window.rows[0].towers[col].sat_h;
     end
   end
 
@@ -167,7 +167,7 @@ module dpf_calo_jet_finder
       triple_q[col] <= STRIP_ROW_W'(pair_sum_q[col]) + STRIP_ROW_W'(total2_q[col+2]);
     end
     for (int unsigned j = 0; j < N_CORE; j++) begin
-      left3_q[j] <= larger(pair_max_q[HALO+j-4], pair_max_q[HALO+j-2]);
+      left3_q[j]  <= larger(pair_max_q[HALO+j-4], pair_max_q[HALO+j-2]);
       right3_q[j] <= larger(pair_max_q[HALO+j+1], pair_max_q[HALO+j+3]);
       total3_q[j] <= total2_q[HALO+j];
     end
@@ -253,9 +253,9 @@ module dpf_calo_jet_finder
   logic [WINDOW_ROWS-1:0] same_event;
 
   always_comb begin
-    centre_live = kept_tag_q[CENTRE].live;
+    centre_live   = kept_tag_q[CENTRE].live;
     centre_parity = kept_tag_q[CENTRE].parity;
-    centre_bank = kept_tag_q[CENTRE].bank;
+    centre_bank   = kept_tag_q[CENTRE].bank;
     for (int unsigned r = 0; r < WINDOW_ROWS; r++) begin
       same_event[r] = kept_tag_q[r].live && kept_tag_q[r].parity == centre_parity;
     end
@@ -267,7 +267,7 @@ module dpf_calo_jet_finder
       for (int unsigned d = 1; d <= JET_RADIUS; d++) begin
         logic [TOTAL_W-1:0] later;
         logic [TOTAL_W-1:0] earlier;
-        later = same_event[CENTRE-d] ? kept_q[CENTRE-d][j].window_max : '0;
+        later   = same_event[CENTRE-d] ? kept_q[CENTRE-d][j].window_max : '0;
         earlier = same_event[CENTRE+d] ? kept_q[CENTRE+d][j].window_max : '0;
         seed[j] = seed[j] && value >= later && value > earlier;
       end
@@ -401,11 +401,11 @@ module dpf_calo_jet_finder
   end
 
   // Sums along eta, one adder level per stage
-  terms_t raw_tree_q[TREE_LEVELS];
-  terms_t left_tree_q[TREE_LEVELS];
+  terms_t raw_tree_q  [TREE_LEVELS];
+  terms_t left_tree_q [TREE_LEVELS];
   terms_t right_tree_q[TREE_LEVELS];
-  terms_t high_tree_q[TREE_LEVELS];
-  terms_t low_tree_q[TREE_LEVELS];
+  terms_t high_tree_q [TREE_LEVELS];
+  terms_t low_tree_q  [TREE_LEVELS];
 
   always_ff @(posedge clk) begin
     raw_tree_q[0]   <= add_pairs(raw_terms, CORE_ROWS);
@@ -465,9 +465,9 @@ module dpf_calo_jet_finder
     end
   end
 
-  logic [SUM9_W-1:0] strips_total_q;
+  logic [ SUM9_W-1:0] strips_total_q;
   logic [STRIP_W-1:0] strip_max_q;
-  logic [SUM9_W-1:0] raw5_q;
+  logic [ SUM9_W-1:0] raw5_q;
 
   always_ff @(posedge clk) begin
     strips_total_q <= SUM9_W'(vertical_q) + SUM9_W'(horizontal_q);
@@ -486,7 +486,7 @@ module dpf_calo_jet_finder
     raw6_q   <= raw5_q;
   end
 
-  logic [SUM9_W:0] difference;
+  logic [  SUM9_W:0] difference;
   logic [SUM9_W-1:0] subtracted_q;
 
   assign difference = {1'b0, raw6_q} - {1'b0, pileup_q};

@@ -164,7 +164,7 @@ module dpf_calo_jet_sorter
         emit_word = et_word;
       end
       OUT_DONE: state_next = OUT_IDLE;
-      default: state_next = OUT_IDLE;
+      default:  state_next = OUT_IDLE;
     endcase
   end
 

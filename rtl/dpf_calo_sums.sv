@@ -284,16 +284,18 @@ module dpf_calo_sums
   logic [HT_SUM_W-1:0] ht_half_q;
   logic signed [ROUNDED_W-1:0] mht_x_q;
   logic signed [ROUNDED_W-1:0] mht_y_q;
+  logic [SCALAR_W-1:0] ht_scalar;
+
+  assign ht_scalar = (ht_half_q > HT_SUM_W'(SCALAR_MAX)) ? SCALAR_MAX : SCALAR_W'(ht_half_q);
 
   always_ff @(posedge clk) begin
     if (ht_step_q[0]) begin
       ht_half_q <= HT_SUM_W'((ht_final_q + 1'b1) >> 1);
-      mht_x_q <= negated_round(mht_x_final_q, HT_SHIFT);
-      mht_y_q <= negated_round(mht_y_final_q, HT_SHIFT);
+      mht_x_q   <= negated_round(mht_x_final_q, HT_SHIFT);
+      mht_y_q   <= negated_round(mht_y_final_q, HT_SHIFT);
     end
     if (ht_step_q[1]) begin
-      ht_word <= sums_word(ht_half_q > HT_SUM_W'(SCALAR_MAX) ? SCALAR_MAX : SCALAR_W'(ht_half_q), sat20(mht_x_q),
-                           sat20(mht_y_q), ht_flag_final_q);
+      ht_word <= sums_word(ht_scalar, sat20(mht_x_q), sat20(mht_y_q), ht_flag_final_q);
     end
   end
 

@@ -49,6 +49,14 @@ BLOCKS = {
         "output": ["dpf_tf_output", "dpf_tf_status", "dpf_ram_1r1w"],
         "config": ["dpf_tf_config"],
     },
+    "calo": {
+        "towers": ["dpf_calo_towers", "dpf_calo_window"],
+        "clusters": ["dpf_calo_clusters", "dpf_calo_em_finder", "dpf_calo_had_finder", "dpf_calo_cluster_queue"],
+        "jets": ["dpf_calo_jets", "dpf_calo_jet_finder", "dpf_calo_jet_sorter"],
+        "sums": ["dpf_calo_sums"],
+        "output": ["dpf_calo_out_lane", "dpf_calo_status"],
+        "config": ["dpf_calo_config"],
+    },
 }
 UNITS = BLOCKS["dpf"]
 

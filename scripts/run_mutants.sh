@@ -40,6 +40,7 @@ test_command() {
     tf:*) echo "dv/tf/run_tf.sh 16 32 64 ${1#tf:}" ;;
     tfunit:front) echo "dv/tf/unit/front/run.sh $2 16 32 64" ;;
     tfunit:fit) echo "dv/tf/unit/fit/run.sh $2 16 32" ;;
+    calo:*) echo "dv/calo/run_calo.sh 32 8 12 199 ${1#calo:}" ;;
     *) return 1 ;;
   esac
 }
