@@ -201,7 +201,7 @@ module dpf_calo_jet_finder
 
   // Kept rows, kept[0] the newest
   column_t [N_CORE-1:0] entry_column;
-  column_t [N_CORE-1:0] kept_q[KEPT_ROWS];
+  column_t [KEPT_ROWS-1:0][N_CORE-1:0] kept_q;
   tag_t [KEPT_ROWS-1:0] kept_tag_q;
   logic kept_new_q;
 

@@ -6,16 +6,19 @@ It takes tracks, hadronic clusters, EM clusters and muons on five 64-bit links, 
 with two trailer words. The last output word of every event leaves a fixed number of cycles after the event's input
 deadline, also across configuration commits. The RTL is hand-written SystemVerilog for ASAP7.
 
-The repository also holds Dahlia-PF's first companion block, the track finder and fitter (top `dpf_tf_top`, see
-"Track finder and fitter" below). It finds and fits the tracks of one sector of a six-layer barrel tracker and sends
-them in the frame format of Dahlia-PF's track links, so it can feed Dahlia-PF directly or be used alone. The two
-blocks share the timing unit, the link receiver and event builder, the CRC, the commit engine and the APB register
-file, made generic through parameters. Neither top pulls in the other's datapath.
+The repository also holds Dahlia-PF's two companion blocks. The track finder and fitter (top `dpf_tf_top`, see
+"Track finder and fitter" below) finds and fits the tracks of one sector of a six-layer barrel tracker and sends them
+in the frame format of Dahlia-PF's track links. The calorimeter trigger (top `dpf_calo_top`, see "Calorimeter
+trigger" below) finds EM clusters, hadronic clusters and jets in the towers of one sector and sends the clusters in
+the frame format of Dahlia-PF's cluster links, and the jets and energy sums on a third link. Each can feed Dahlia-PF
+directly or be used alone. The three blocks share the timing unit, the link receiver and event builder, the CRC, the
+commit engine and the APB register file, made generic through parameters. No top pulls in another block's datapath.
 
 Dahlia-PF is at release 1.0. Every feature below is built and tested at the top level, and the known issues at the
 end hold no data corruption or hang. Its full-design synthesis and both gate-level checks ran on the current RTL.
 The track finder is not released yet: its gate-level checks have not run on a netlist of cells and several of its
-unit layouts are missing (see the known issues).
+unit layouts are missing (see the known issues). The calorimeter trigger is built and tested at its own top level;
+its coverage, proofs, layout and gate-level checks are not done yet.
 
 ```
  link 0,1 (tracks) --+                                          +--> vertex --+
@@ -83,11 +86,45 @@ interface specification is `doc/tf_interface.rst`.
 - Shadow and two live configuration banks with CRC-checked commits at orbit boundaries, as in Dahlia-PF.
 - Build parameters `N_QPT` (8 to 32, even), `N_PHI` (16 to 64, power of two), `N_STUBS` (16 to 64) and `ORBIT_BX`.
 
+## Calorimeter trigger
+
+The calorimeter trigger takes the ECAL and HCAL trigger towers of one phi sector with a halo of seven towers on each
+side, three towers per 64-bit word on four links, one event every 66 cycles. Its rows flow through a window of 15 row
+slots, one every two cycles, on which the EM cluster finder, the hadronic cluster finder and the jet finder work. The
+EM and hadronic clusters leave on two links in exactly the frames of Dahlia-PF's EM-cluster and hadronic-cluster
+links, and the sorted jets and two sums words on a third, all three headers at S + `OUT_DELAY` for every event (199
+by default, so a Dahlia-PF whose markers run 18 bunch crossings behind takes them in its header window). The
+interface specification is `doc/calo_interface.rst`.
+
+```
+ tower links 0-3 --> link_rx x4 --> event_builder --> towers --> window (15 row slots)
+                        ^             (vote 3 of 4)   (mask,        |
+ bx / orbit --> timing -+                             thresholds)   +--> EM finder --> hadronic finder (residual)
+                   ^                                                |       |                |
+                   |                                                |   queue -> EM lane  queue -> hadronic lane
+                   |                                                +--> jet finder --> jet sorter, sums --> jet lane
+ APB4 <--> config (shadow, live A/B, commit engine, CRC, counters, irq)          status port <-- counts
+                   +--> bank select and epoch on every event
+```
+
+- Four tower links with Dahlia-PF's frame rules, type code 5, and an event ID learned from three of four links.
+- A tower mask and ECAL and HCAL thresholds from the live bank, with saturation carried through every sum.
+- EM clusters from 5 x 5 local maxima with a raster tie rule and 3 x 3 sums, sent only when H/E passes, with an
+  isolation bit and a four-count position shift; halo EM clusters of the neighbouring sectors cover towers too.
+- Hadronic clusters on the residual Et (HCAL plus the ECAL not inside an EM cluster), so no tower's energy reaches
+  both cluster links.
+- Jets from 9 x 9 local maxima with a chunky-donut pile-up estimate, calibration by |eta| bin and Et bin, a jet
+  threshold, and the `N_JETS` highest sent in descending pT with the rest counted.
+- HT and MHT over every kept jet, ET and MET over the core towers, with generated cos and sin tables.
+- An event status port with every count of the balance, counters over APB, and the shared commit mechanism.
+- Build parameters `N_ETA` (16 to 32, even), `N_CORE` (4 or 8), `N_JETS` (4 to 16), `OUT_DELAY` (142 to 240) and
+  `ORBIT_BX`.
+
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, file lists `dpf.f` and `dpf_tf.f` (designs) and `dpf_chk.f` and `dpf_tf_chk.f` (bound checkers), checkers in `rtl/chk/` |
+| `rtl/` | RTL, file lists `dpf.f`, `dpf_tf.f` and `dpf_calo.f` (designs) and `dpf_chk.f`, `dpf_tf_chk.f` and `dpf_calo_chk.f` (bound checkers), checkers in `rtl/chk/` |
 | `dv/` | top-level test runner `run_top.sh`, Verilator build `build_sim.sh`, test list `top_tests.txt`, `known_issues.txt` |
 | `dv/model/` | Python reference model, NumPy float model and stimulus generator |
 | `dv/tb/` | top-level testbench with bus-functional models and scoreboard |
@@ -96,7 +133,8 @@ interface specification is `doc/tf_interface.rst`.
 | `dv/coverage/` | cover points, exclusions and the coverage report |
 | `dv/gl/` | gate-level checks of the synthesized netlist |
 | `dv/tf/` | track finder: test runner `run_tf.sh`, test list `tf_tests.txt`, model and generator in `model/`, testbench in `tb/`, unit benches of the front and the fit lane in `unit/`, chain test with Dahlia-PF in `chain/` |
-| `doc/` | interface specification, architecture, design review and verification plan of each block (`tf_` for the track finder) |
+| `dv/calo/` | calorimeter trigger: test runner `run_calo.sh`, test list `calo_tests.txt`, model, float model, physics generator and scenarios in `model/`, testbench in `tb/`, chain test of the three blocks and particle test in `chain/` |
+| `doc/` | interface specification, architecture, design review and verification plan of each block (`tf_` for the track finder, `calo_` for the calorimeter trigger) |
 | `formal/` | SymbiYosys and eqy proofs |
 | `mutants/` | mutant tables (deliberate test bugs) and waivers of each block |
 | `sw/` | C register headers |
@@ -116,9 +154,11 @@ missing.
 
 `JOBS` sets how many jobs run at once (all cores by default). `make test` runs one job pool in which each top-level
 testbench is built once per build and runs its scenarios from `dv/top_tests.txt` as soon as it is built, beside the
-unit benches, and the track finder's builds from `dv/tf/tf_tests.txt` run in the same pool. Logs go to
-`build/results/`. Single cases run by hand, for example `dv/run_top.sh 6 24 commits`, `dv/unit/run_unit.sh sorter 9
-32`, `dv/tf/run_tf.sh 16 32 64 dense_jets` or `dv/tf/unit/front/run.sh build 16 32 64`.
+unit benches, and the track finder's builds from `dv/tf/tf_tests.txt` and the calorimeter trigger's from
+`dv/calo/calo_tests.txt` run in the same pool. Logs go to `build/results/`. Single cases run by hand, for example
+`dv/run_top.sh 6 24 commits`, `dv/unit/run_unit.sh sorter 9 32`, `dv/tf/run_tf.sh 16 32 64 dense_jets`,
+`dv/tf/unit/front/run.sh build 16 32 64`, `dv/calo/run_calo.sh 32 8 12 199 dense_clusters` (N_ETA, N_CORE, N_JETS,
+OUT_DELAY) or `dv/calo/chain/run_chain.sh particles`.
 
 In `.ci/run`, lint, test, coverage and mutants each take all `JOBS` cores, and elab and formal run beside them on
 the same cores. A mutant's build takes the objects that its change leaves alone from the compiler cache, so it costs
@@ -131,16 +171,16 @@ only and use `-O0`, as do netlist builds. `SIM_OPT` sets the level by hand, for 
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks |
-| `make test` | register header checks, model self-tests, weight accuracy, unit testbenches, top-level tests over the build matrix; for the track finder its model self-tests, fit accuracy and efficiency, unit benches, top-level tests over six builds and the chain test with Dahlia-PF |
-| `make elab` | Yosys elaboration of the default build of both blocks, fails on a latch, combinational loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on every shipped build of the three blocks |
+| `make test` | register header checks, model self-tests, weight accuracy, unit testbenches, top-level tests over the build matrix; for the track finder its model self-tests, fit accuracy and efficiency, unit benches, top-level tests over six builds and the chain test with Dahlia-PF; for the calorimeter trigger its model self-tests with the ring self-test, sums accuracy and efficiencies, top-level tests over five builds, the chain test of the three blocks and the particle test |
+| `make elab` | Yosys elaboration of the default build of the three blocks, fails on a latch, combinational loop, undriven or multiply driven net |
 | `make unit`, `make top` | unit testbenches or top-level tests only |
-| `make regs`, `make model-test`, `make weight` | register header checks of both blocks, Dahlia-PF's reference model self-tests, weight accuracy against the NumPy float model |
-| `make tables` | regenerates the constant tables of both blocks and fails on a difference |
+| `make regs`, `make model-test`, `make weight` | register header checks of the three blocks, Dahlia-PF's reference model self-tests, weight accuracy against the NumPy float model |
+| `make tables` | regenerates the constant tables of the three blocks and fails on a difference |
 | `make coverage` | line, branch and cover point coverage of the default build of both blocks |
 | `make formal` | SymbiYosys and eqy proofs in `formal/` |
-| `make mutants` | runs the mutant tables in `mutants/table.csv` and `mutants/tf_table.csv` |
-| `make synth` | ASAP7 synthesis of Dahlia-PF's full default build, or of one unit of either block with `UNIT=name` (names in `syn/config.mk`, `UNIT=tf_top` for the whole track finder), and slow-corner timing at 440 MHz with the worst path between every pair of units (outside CI) |
+| `make mutants` | runs the mutant tables in `mutants/table.csv`, `mutants/tf_table.csv` and `mutants/calo_table.csv` |
+| `make synth` | ASAP7 synthesis of Dahlia-PF's full default build, or of one unit of any block with `UNIT=name` (names in `syn/config.mk`, `UNIT=tf_top` for the whole track finder, `UNIT=calo_top` for the whole calorimeter trigger), and slow-corner timing at 440 MHz with the worst path between every pair of units (outside CI) |
 | `make pnr` | ASAP7 layout of the units named in `PNR_UNITS` with the OpenROAD flow, and its report (outside CI) |
 | `make gl GL_NETLIST=...` | gate-level top-level test and reset from X of a synthesized netlist, Dahlia-PF's by default or the track finder's with `BLOCK=tf` (the netlist of `make synth UNIT=tf_top`), outside CI |
 
