@@ -66,7 +66,7 @@ mutants:
 	MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants || status=1; \
 	MUTANT_TABLE=mutants/tf_table.csv MUTANT_WAIVERS=mutants/tf_waivers.csv MUTANT_PROVED=mutants/tf_proved.txt \
 	  MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants_tf || status=1; \
-	MUTANT_TABLE=mutants/calo_table.csv MUTANT_WAIVERS=mutants/calo_waivers.csv \
+	MUTANT_TABLE=mutants/calo_table.csv MUTANT_WAIVERS=mutants/calo_waivers.csv MUTANT_PROVED=mutants/calo_proved.txt \
 	  MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants_calo || status=1; \
 	exit $$status
 

@@ -879,7 +879,7 @@ def below_pileup(sc):
 
 
 def close_showers(sc):
-    """Pairs of EM and hadronic showers two and three towers apart, and jets four and five towers apart."""
+    """Pairs of EM and hadronic showers two and three towers apart."""
     sc.start()
     r = sc.rng
     b = sc.build
