@@ -303,6 +303,9 @@ Dahlia-PF:
   | region route | 15,480 | 480.9 | 23.2 | 1055.6 | 47.8 | 117.2 | 5.40 |
   | vertex | 28,021 | 724.0 | 47.3 | 1237.7 | 28.7 | 129.2 | 7.62 |
   | output formatter | 28,971 | 697.0 | 92.1 | 1107.8 | 50.7 | about 188, in two parts | 10.04 |
+  | event builder (35% utilization, density 0.45) | 33,292 | 361.5 | 73.6 | 989.3 | 46.2 | 53.8 | 11.91 |
+  | commit engine at 16 words | 8,488 | 103.5 | 42.0 | 422.5 | 55.6 | 15.7 | 3.34 |
+  | APB register file at 16 words | 3,885 | 368.9 | 33.1 | 568.0 | 58.9 | 7.3 | 2.18 |
 
   The pile-up weight unit and the output formatter have about 2,400 and 4,500 ports, more than the die edge takes at
   50% utilization, so they are laid out at 25%. The first layout of the pile-up sum missed hold: its first adder
@@ -332,18 +335,25 @@ Dahlia-PF:
   -1.7 ps of setup slack after global route (flow estimates, inputs launched at 175 ps); the first was stopped in
   detailed route for time and the second was stopped there by the kernel when the machine ran out of memory. It
   is listed as a miss with that best figure. The earlier round missed setup on the combinational read path by
-  242.4 ps after the clock tree. The event builder (33,292 cells) has no result after two attempts either: the
-  first was stopped in detailed route at 447 violations; the second, at 35% utilization and a placement density
-  of 0.45, fixed hold after the clock tree with 1,995 buffers and had no setup or hold violation after global
-  route (setup 285.6 ps, hold 40.4 ps, flow estimates), and its detailed route was stopped twice by the kernel
-  for memory. It is listed as a miss with that figure and is not counted as laid out.
+  242.4 ps after the clock tree. The event builder (33,292 cells) passes on its third attempt, at 35%
+  utilization and a placement density of 0.45 as in the second, with the machine's memory to itself in detailed
+  route: its detailed route peaked at 11.9 GB, more than was free while earlier attempts shared the machine with
+  other routes (the first had stopped at 447 violations, the second was stopped twice by the kernel).
+  The commit engine and the APB register file are the same modules in all three blocks, at 256, 512 and 128 words.
+  At full size their bank ports (over 24,000 on the commit engine) take more die edge than any placement gives, so
+  they are laid out at 16 words (`UNIT=commit_engine`, `UNIT=apb_regs_w16`), where the per-word logic, the copy and
+  CRC path and the read decode are the same, with all-ones word masks and zero defaults. Both pass. The full-size
+  APB register file is still listed as a miss with the best figure above.
   The units laid out before the launch model for unit inputs existed (all in the table above but the output
   formatter) were timed with their inputs launched at the ideal clock edge. On a port-to-flop path that is
   pessimistic for hold and optimistic for setup by the unit's clock tree insertion delay, and they were not timed
   again with the own-tree launch, so their setup figures on such paths are not shown to hold under it.
-  The linker's resolve stage (98,800 cells), the commit engine (76,589), the sorter's merge (112,161) and ranking
-  (258,264) stages and the lanes are above 40,000 cells, and the sorter has no smaller stage that stands alone as a
-  module.
+  The linker's resolve stage (98,800 cells at the default) is laid out with 8 tracks, 6 hadronic clusters, 4 EM
+  clusters and 2 muons (`UNIT=linker_resolve_small`, 41,326 cells, the resolution tables keeping their 4,096
+  ports); see the layout row for its outcome. The sorter's merge (112,161 cells) and ranking (258,264) stages are
+  tied to the package's 32 candidates per region and 64 outputs and have no parameter that shrinks them, and the
+  lanes are above 200,000 cells, so they are not laid out; splitting the ranking network along its pipeline
+  registers into modules of their own was not done.
 - `make gl` builds every unit of the netlist as a Verilator protected library, because the whole netlist does not
   fit in memory. The libraries take the testbench's random initial values: their models are created in the
   testbench's own Verilator context, so `+verilator+rand+reset+2` and the seed reach them, and every instance gets
@@ -373,8 +383,9 @@ Dahlia-PF:
 
 Track finder:
 
-- The whole track finder (`make synth UNIT=tf_top`) on the current RTL took 8,690 s of synthesis and 8,965 s in
-  all with a peak of 8.7 GB, while the machine was shared. Its timing is from before placement, with ideal clocks
+- The whole track finder (`make synth UNIT=tf_top`) was synthesized again on the current RTL, whose track finder
+  units are unchanged since the earlier run, and gave the same cells, flops, area and slacks: 3,566 s of synthesis
+  on a less loaded machine (8,690 s before, with a peak of 8.7 GB). Its timing is from before placement, with ideal clocks
   and unbuffered resets. The worst paths between units (each endpoint's worst path) are the live banks of the
   commit engine into the residual stage of fit lane 0 (589.4 ps) and lane 1 (632.9 ps), the engine into the
   register file's counters (669.7 ps), the front into its edge units (705.7 ps), `paddr` into the `prdata` flops
