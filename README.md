@@ -213,7 +213,7 @@ says otherwise.
 | CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | both blocks together, on a clean clone with an empty HOME. Two cores (`taskset -c 0,1`, `JOBS=2`, the other six cores running synthesis and layout): lint, test and elab 47.3 min (2,840 s), all checks 78.6 min (4,718 s), on the tree before the Hough columns took their read buffer selects. Final tree, eight cores with `JOBS=4` while layouts, gate-level runs and a whole-block timing run shared the machine: lint 115 s, lint, test and elab 25.5 min (1,528 s), all checks 40.9 min (2,452 s), 7 of 7 passed, build folder 2.1 GB. Not measured on eight idle cores | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | current RTL, full default build: 1,514,551 cells, 180,423 flops, 196,200 um^2, worst setup slack 466.0 ps at WC before placement (linker lane into a distance unit), no failing endpoint. The APB read path now ends at the response flops, `paddr` to `prdata` flop 787.5 ps (it was the worst path, 46.6 ps to the `prdata` port, before the wait state). Units alone: APB register file 42,418 cells, 309.3 ps (`paddr` to the `prdata` flops 905.7 ps); commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 cells, all met in the earlier round | `make synth`, `make synth UNIT=...` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the current RTL: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in all 4,170 cycles checked), in 4,903 s with the unit libraries built one or two at a time for memory; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 745 s (`GL_CHECKS=test` and `GL_CHECKS=reset` run apart) | `make gl` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | twelve units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), output formatter (28,971), timing unit (344) and link receiver (345), and four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. The APB register file (-1.7 ps of setup slack after global route, flow estimate) and the event builder (no violation after global route) have no finished layout after two attempts and are listed; the other units are not laid out (see known issues) | `make pnr` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | sixteen units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), output formatter (28,971), event builder (33,292), timing unit (344) and link receiver (345), four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units, and at reduced sizes the commit engine and APB register file at 16 words (8,488 and 3,885) and the linker's resolve stage with 8 tracks (41,326); worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. The full-size APB register file (-1.7 ps of setup slack after global route, flow estimate) has no finished layout after two attempts and is listed; the sorter's merge and ranking stages and the lanes are not laid out (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
@@ -266,7 +266,7 @@ every event status, every APB read and the `irq` level in every cycle with the r
 | particle test | each particle one candidate of its own type with the expected pT, no extra neutral | 36 particles, 12 each of charged pions with showers starting in the ECAL, electrons and photons, each exactly one candidate of its type with its pT, no extra neutral (`calo_chain_particles`) | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on five builds (default, `N_ETA` 16, `N_CORE` 4, `OUT_DELAY` 142, `N_JETS` 4) | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | passes for `dpf_calo_top` at the default build | `make elab` |
-| planted test bugs | every mutant killed or proved equivalent | see the known issues for the last full run | `make mutants` |
+| planted test bugs | every mutant killed or proved equivalent | 24 of 30 killed by their scenarios, 4 proved equivalent (M16 and M29 outright by a SymbiYosys miter and eqy, M01 and M19 under the lane and row-slot protocols of their inputs, all run by `make formal`), 2 waived with their reasons (M24, M26). M09 and M22 name `dense_jets` and `hoe_fail`, which kill them, after the first run showed that `single_jets` and `close_showers` do not reach their lines | `make mutants` |
 | synthesis at 440 MHz | no negative slack at the slow corner | whole block: 258,332 cells, 39,109 flops, 35,969 um^2, no failing endpoint at WC before placement, worst setup slack 624.9 ps (commit engine into the register file's counters), 412 s | `make synth UNIT=calo_top` |
 | coverage, proofs, layout, gate-level checks | as for the other blocks | not run for this block yet | |
 
@@ -306,6 +306,7 @@ Dahlia-PF:
   | event builder (35% utilization, density 0.45) | 33,292 | 361.5 | 73.6 | 989.3 | 46.2 | 53.8 | 11.91 |
   | commit engine at 16 words | 8,488 | 103.5 | 42.0 | 422.5 | 55.6 | 15.7 | 3.34 |
   | APB register file at 16 words | 3,885 | 368.9 | 33.1 | 568.0 | 58.9 | 7.3 | 2.18 |
+  | linker resolve stage, 8 tracks, 6 hadronic and 4 EM clusters, 2 muons (25% utilization) | 41,326 | 406.6 | 99.5 | 964.9 | 46.7 | 83.8 | 14.85 |
 
   The pile-up weight unit and the output formatter have about 2,400 and 4,500 ports, more than the die edge takes at
   50% utilization, so they are laid out at 25%. The first layout of the pile-up sum missed hold: its first adder
@@ -350,7 +351,7 @@ Dahlia-PF:
   again with the own-tree launch, so their setup figures on such paths are not shown to hold under it.
   The linker's resolve stage (98,800 cells at the default) is laid out with 8 tracks, 6 hadronic clusters, 4 EM
   clusters and 2 muons (`UNIT=linker_resolve_small`, 41,326 cells, the resolution tables keeping their 4,096
-  ports); see the layout row for its outcome. The sorter's merge (112,161 cells) and ranking (258,264) stages are
+  ports), and passes; its detailed route peaked at 14.85 GB. The sorter's merge (112,161 cells) and ranking (258,264) stages are
   tied to the package's 32 candidates per region and 64 outputs and have no parameter that shrinks them, and the
   lanes are above 200,000 cells, so they are not laid out; splitting the ranking network along its pipeline
   registers into modules of their own was not done.

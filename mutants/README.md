@@ -52,3 +52,29 @@ through partitioning, because `read_slang` flattens the stub store and Hough arr
 
 `tf_proved.txt` lists the proved rows with the job of each proof, and `make mutants` hands it to the report, which
 counts a survivor in that list as proved equivalent and names the job.
+
+## Calorimeter trigger table
+
+`calo_table.csv` holds 30 rows for the calorimeter trigger, drawn with `scripts/draw_mutants.py --block calo` over its
+six units (towers and window, cluster finders, jets, sums, output and status, configuration), each naming a
+top-level scenario (`calo:SCENARIO`, run with `dv/calo/run_calo.sh 32 8 12 199`). `make mutants` runs it with
+`MUTANT_TABLE=mutants/calo_table.csv MUTANT_WAIVERS=mutants/calo_waivers.csv MUTANT_PROVED=mutants/calo_proved.txt`.
+After the first run M09 was moved from `single_jets` to `dense_jets` and M22 from `close_showers` to `hoe_fail`,
+whose events reach their lines (an HT word that waits behind many jets, and a hadronic cluster whose later eta
+neighbour is the larger), and both are killed there. Six rows survive every scenario:
+
+| Row | Line | Result |
+| --- | --- | --- |
+| M01 | lane state of `dpf_calo_towers` that only matters while the lane index is odd | proved under the event builder's lane sequence |
+| M16 | parameter check of `dpf_calo_towers`, not generated either way at the default build | proved equivalent by SymbiYosys |
+| M19 | reset value of `column_sat_q` in `dpf_calo_sums`, cleared by slot 0 before it is read | proved under the row-slot stream |
+| M24 | reset value of `met_run_q` in `dpf_calo_sums` | waived |
+| M26 | reset value of the event parity in `dpf_calo_towers` | waived |
+| M29 | saturation compare of ET in `dpf_calo_sums`, equal value at the boundary | proved equivalent by eqy |
+
+M01 and M19 are proved with the unit behind a model of the protocol of its inputs, written in
+`formal/calo_towers_env.sv` and `formal/calo_sums_env.sv`: the lane sequence of the event builder (a first with
+index 0, one index per cycle to 63 with last, index 0 while idle) and the row-slot stream of the towers unit (slots
+0 to 32 one every two cycles, slot 0 first after a reset). The bound checkers assert both protocols in simulation.
+Planting the killed rows M13 and M10 instead makes the towers and sums jobs fail, and M19 planted in the eqy job of
+M29 fails it as well.
