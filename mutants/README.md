@@ -76,5 +76,5 @@ M01 and M19 are proved with the unit behind a model of the protocol of its input
 `formal/calo_towers_env.sv` and `formal/calo_sums_env.sv`: the lane sequence of the event builder (a first with
 index 0, one index per cycle to 63 with last, index 0 while idle) and the row-slot stream of the towers unit (slots
 0 to 32 one every two cycles, slot 0 first after a reset). The bound checkers assert both protocols in simulation.
-Planting the killed rows M13 and M10 instead makes the towers and sums jobs fail, and M19 planted in the eqy job of
-M29 fails it as well.
+Planting the killed row M13 in the M01 job makes it fail with a counterexample, and the killed row M10 leaves the M19
+job undecided, which `make formal` counts as a failure. M10 and M19 planted in the eqy job of M29 fail it.
