@@ -242,7 +242,7 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | formal proofs | every job proved | 7 of 7 jobs pass: readout walk of each lane (k-induction depth 3, 4 columns of 32 rows), candidate count (depth 7), Hough buffer lifetime over the whole front at `N_QPT` 8, `N_PHI` 16, `N_STUBS` 16 (depth 3), output FIFO order, single read and peak at full size (depth 3), the M08 mutant miter (depth 3) and the eqy proof of M29 | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, M29 by eqy on the formatter, both run by `make formal`), 2 waived with their reasons (M07, M28) | `make mutants` |
 | synthesis at 440 MHz | no negative slack at the slow corner | whole block on the current RTL: 1,585,472 cells, 208,740 flops, 208,668 um^2, no failing endpoint at WC before placement, worst setup slack 589.4 ps (live banks into fit lane 0's residual stage), `paddr` to the `prdata` flops 725.0 ps, the 16 read buffer selects separate flops (see the known issues). Every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration with the registered read path 236,574 cells (29,442 flops), 586.5 ps (`paddr` to the `prdata` flops 787.1 ps); Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_top`, `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
-| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | not run on a netlist of cells: the run on the current netlist was stopped for memory and time (see the known issues); both checks passed on an RTL-level netlist, which checks the runner only | `make gl BLOCK=tf` |
+| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth UNIT=tf_top` netlist of the current RTL: `full_occupancy` passes with every cell replaced by its Liberty function (28 of 28 events matched the model with orbit 3564, 79 output words, latency 135 to 137 cycles from the last input word, `irq` right in all 2,089 cycles), in 2,517 s with the unit libraries built one at a time; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_eoe`, `status_valid`, `pready`, `pslverr`, `irq`) known in each of 400 idle and 400 running cycles after an 8-cycle reset, with 3 event statuses and 6 output words in the running part, in 590 s (`GL_CHECKS=test` and `GL_CHECKS=reset` run apart) | `make gl BLOCK=tf` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | six units pass at WC and BC under both launch models for unit inputs: the candidate counter (2,565 cells), the Hough edge unit (6,505), the formatter (6,738), one layer of the stub store at `N_STUBS` 16 (13,176), the output lane with its register file macro (1,355 cells and the macro) and the status unit (3,058); worst setup slack 112.5 ps (edge unit) and worst hold slack 6.5 ps (output lane, BC). The Hough column and the readout lane have no finished layout, and the fit stages and the configuration's sub-units are past 40,000 cells and not laid out (see the known issues) | `make pnr PNR_UNITS="tf_hough_count tf_hough_stub tf_format tf_stub_store_layer tf_output tf_status"` |
 
 ### Calorimeter trigger
@@ -398,12 +398,9 @@ Track finder:
   UNIT=tf_top`), and their worst path, through the column's cell multiplexers into the readout lane's candidate
   registers, has 1,455.7 ps to spare. In the earlier netlist, where the front held the 16 copies, synthesis had
   merged them into one flop that drove every column.
-- `make gl BLOCK=tf` has not run on a netlist of cells. It was started on the netlist of the current RTL and
-  stopped while it converted the front, to leave the machine's memory to Dahlia-PF's gate-level reset check and the
-  layouts, because its unit libraries and its Icarus run (about 15 GB) could not finish in the time left. An
-  earlier netlist, with the old APB read path, was rejected by the current testbench (it checks that `pready`
-  stays low in the first access cycle). The runner passed both checks on an RTL-level netlist of `dpf_tf_top` read with the flow's options,
-  which checks the runner but not the cells. The output FIFOs are the platform's 128 x 64 register file in the
+- `make gl BLOCK=tf` ran both checks on the netlist of cells of the current RTL (see the results table). The test
+  and the reset check were run apart, the test while a layout's detailed route was running and the Icarus run of
+  the reset check (about 10 GB while compiling) with no detailed route beside it. The output FIFOs are the platform's 128 x 64 register file in the
   netlist, and the platform's Verilog model of it has other ports, so the gate-level runs use a model of our own
   with the Liberty ports and the RTL array's behaviour. The netlist is built with an `ORBIT_BX` of 3564, so the
   gate-level test runs with that orbit instead of the testbench's 72. The front (about 900,000 cells) would need
