@@ -431,11 +431,12 @@ Track finder:
   walk over 32 rows); that layout reached global route with no violation (13,623 cells, setup 774.5 ps, hold
   37.3 ps, flow estimates) and was then stopped by the kernel for memory. The detailed routes of the edge unit and
   the status unit were stopped once for memory and resumed from their global route; the edge unit's minutes add
-  both parts, and the status unit's first part, from synthesis to global route, was not timed. The fit stages
-  (residual 51,041 cells, solve 73,013, chi-squared 46,562) and the configuration's register file (78,371) and commit
-  engine (158,556) at the track finder's parameters are past 40,000 cells, have no size parameter that shrinks them
-  and no sub-unit that stands alone, so they are listed and not laid out. The design review's layout run for
-  finding T5 stays open until these are done.
+  both parts, and the status unit's first part, from synthesis to global route, was not timed. The configuration's
+  register file (78,371 cells) and commit engine (158,556) at the track finder's 512 words are Dahlia-PF's modules,
+  which pass at 16 words (see Dahlia-PF's layout issue). The second attempts at the readout lane at 2 columns and
+  the Hough column, and first attempts at the fit stages whole (residual 51,041 cells, chi-squared 46,562, solve
+  73,013), are queued one detailed route at a time and had not finished when this was written. The design review's
+  layout run for finding T5 stays open until they are done.
 - The output lane is synthesized with its FIFO as the platform's 128 x 64 register file, whose single Liberty file
   serves both corners, so the timing at the RAM is not corner-accurate. The hold report before placement shows
   flop-driven outputs 23 ps short of the SDC's output hold, as in Dahlia-PF's full-design run.
