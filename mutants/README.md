@@ -68,7 +68,7 @@ neighbour is the larger), and both are killed there. Six rows survive every scen
 | M01 | lane state of `dpf_calo_towers` that only matters while the lane index is odd | proved under the event builder's lane sequence |
 | M16 | parameter check of `dpf_calo_towers`, not generated either way at the default build | proved equivalent by SymbiYosys |
 | M19 | reset value of `column_sat_q` in `dpf_calo_sums`, cleared by slot 0 before it is read | proved under the row-slot stream |
-| M24 | reset value of `met_run_q` in `dpf_calo_sums` | waived |
+| M24 | reset value of `met_run_q` in `dpf_calo_sums`, hidden from the ports by the jet sorter's timing | waived |
 | M26 | reset value of the event parity in `dpf_calo_towers` | waived |
 | M29 | saturation compare of ET in `dpf_calo_sums`, equal value at the boundary | proved equivalent by eqy |
 
