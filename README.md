@@ -210,7 +210,7 @@ says otherwise.
 | line and branch coverage | 90% | 99.6% (lines and branches 913 of 917), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
 | formal proofs | every job proved | 12 of 12 jobs pass, Dahlia-PF's 5 and the track finder's 7 (see its table). Dahlia-PF's: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30. M12 left the table when the APB register file took its wait state and its line went, and M40 was drawn in its place (killed by the commit unit bench) | `make mutants` |
-| CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | both blocks together, on a clean clone with an empty HOME. Two cores (`taskset -c 0,1`, `JOBS=2`, the other six cores running synthesis and layout): lint, test and elab 47.3 min (2,840 s), all checks 78.6 min (4,718 s), on the tree before the Hough columns took their read buffer selects. Final tree, eight cores with `JOBS=4` while layouts, gate-level runs and a whole-block timing run shared the machine: lint 115 s, lint, test and elab 25.5 min (1,528 s), all checks 40.9 min (2,452 s), 7 of 7 passed, build folder 2.1 GB. Not measured on eight idle cores | `.ci/run` |
+| CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | the three blocks together, on a clean clone with an empty HOME. Final tree, eight cores with `JOBS=4` while one layout and a gate-level run shared the machine: lint 44 s, lint, test and elab 12.8 min (770 s), all checks 24.1 min (1,443 s), 7 of 7 passed (16 of 16 formal jobs), build folder 2.5 GB. Two cores (`taskset -c 0,1`, `JOBS=2`, the other six cores running a second `.ci/run`, a layout and a gate-level run), on the tree before the last four calorimeter mutant proofs and waivers: lint 162 s, lint, test and elab 37.7 min (2,262 s), all checks 55.0 min (3,300 s); in that run and its eight-core twin `make mutants` failed only on the calorimeter rows that the later proofs and waivers cover. Not measured on eight idle cores | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | current RTL, full default build: 1,514,551 cells, 180,423 flops, 196,200 um^2, worst setup slack 466.0 ps at WC before placement (linker lane into a distance unit), no failing endpoint. The APB read path now ends at the response flops, `paddr` to `prdata` flop 787.5 ps (it was the worst path, 46.6 ps to the `prdata` port, before the wait state). Units alone: APB register file 42,418 cells, 309.3 ps (`paddr` to the `prdata` flops 905.7 ps); commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 cells, all met in the earlier round | `make synth`, `make synth UNIT=...` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the current RTL: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in all 4,170 cycles checked), in 4,903 s with the unit libraries built one or two at a time for memory; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 745 s (`GL_CHECKS=test` and `GL_CHECKS=reset` run apart) | `make gl` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | sixteen units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), output formatter (28,971), event builder (33,292), timing unit (344) and link receiver (345), four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units, and at reduced sizes the commit engine and APB register file at 16 words (8,488 and 3,885) and the linker's resolve stage with 8 tracks (41,326); worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. The full-size APB register file (-1.7 ps of setup slack after global route, flow estimate) has no finished layout after two attempts and is listed; the sorter's merge and ranking stages and the lanes are not laid out (see known issues) | `make pnr` |
@@ -362,15 +362,12 @@ Dahlia-PF:
   like a unit (it reads 00ff without the option, because its low eight flops are inverted, and 6491 and 03fc under
   seeds 1 and 2), and the probe passed in the run on the current netlist. Icarus needed more than 10.5 GB to compile the netlist for the reset check: its first start was stopped by the kernel at that size while layouts ran, and it passed when run again with more memory free. A unit above `GL_UNIT_CELLS` cells is built as its children's libraries instead, which Dahlia-PF's
   build does not use (no limit by default).
-- `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, a clean clone and an empty HOME) took 47.3 minutes for lint,
-  test and elab and 78.6 minutes in all, within the 90 minutes that a two-core machine must meet, while synthesis and
-  layout runs loaded the other six cores. In that run one track finder scenario (`apb_timing`) failed on a merge
-  slip in its generator and `make coverage` failed on an exclusion that pointed at a moved line; both were fixed.
-  The final tree's `.ci/run` passed every check (7 of 7) on the eight-core machine with `JOBS=4`, taking 25.5
-  minutes for lint, test and elab and 40.9 minutes in all while layouts and gate-level runs used the rest of the
-  machine. The two-core run was not repeated on the final tree, whose changes since are the Hough columns' select
-  flops and documents. Neither figure was taken on an idle machine, so the aims of 10 and 30 minutes on eight
-  cores are not shown as met. The test stage is bound by its Verilator builds (89% of its job time on two cores).
+- `.ci/run` of the three blocks took 12.8 minutes for lint, test and elab and 24.1 minutes in all on the eight-core
+  machine with `JOBS=4` (see the results table), within the aims of 10 and 30 minutes only for the whole run,
+  while a layout and a gate-level run used part of the machine. On two cores it took 37.7 minutes for lint, test
+  and elab and 55.0 minutes in all, within the 90 minutes that a two-core machine must meet, on a tree whose later
+  changes are two small proofs (about 10 s in `make formal`), mutant waivers and documents. Neither figure was taken
+  on an idle machine. The test stage is bound by its Verilator builds.
 - A boundary particle is output exactly once only under the conditions of the interface specification ("Boundary
   particles"). Outside them, for example when one of its objects is truncated in one region or another object lies
   in the linking cone, its energy can appear twice or not at all. This is how the specification defines linking in
