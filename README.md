@@ -363,8 +363,8 @@ Dahlia-PF:
   seeds 1 and 2), and the probe passed in the run on the current netlist. Icarus needed more than 10.5 GB to compile the netlist for the reset check: its first start was stopped by the kernel at that size while layouts ran, and it passed when run again with more memory free. A unit above `GL_UNIT_CELLS` cells is built as its children's libraries instead, which Dahlia-PF's
   build does not use (no limit by default).
 - `.ci/run` of the three blocks took 12.8 minutes for lint, test and elab and 24.1 minutes in all on the eight-core
-  machine with `JOBS=4` (see the results table), within the aims of 10 and 30 minutes only for the whole run,
-  while a layout and a gate-level run used part of the machine. On two cores it took 37.7 minutes for lint, test
+  machine with `JOBS=4` (see the results table), while a layout and a gate-level run used part of the machine.
+  That meets the aim of 30 minutes for the whole run and misses the aim of 10 minutes for lint, test and elab. On two cores it took 37.7 minutes for lint, test
   and elab and 55.0 minutes in all, within the 90 minutes that a two-core machine must meet, on a tree whose later
   changes are two small proofs (about 10 s in `make formal`), mutant waivers and documents. Neither figure was taken
   on an idle machine. The test stage is bound by its Verilator builds.
