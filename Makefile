@@ -59,8 +59,8 @@ weight:
 test:
 	scripts/run_tests.sh $(BUILD)
 
-# Dahlia-PF's table, then the track finder's and the calorimeter trigger's; each runs even when one before fails. The baselines run in
-# the test build folder, whose builds they share.
+# Dahlia-PF's table, then the track finder's and the calorimeter trigger's; each runs even when one before
+# fails. The baselines run in the test build folder, whose builds they share.
 mutants:
 	status=0; \
 	MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants || status=1; \
@@ -76,7 +76,8 @@ synth:
 
 # Units laid out by make pnr, one at a time (names from syn/config.mk): Dahlia-PF's, then the track finder's
 PNR_UNITS ?= crc32 deskew_fifo region_sorter region_route vertex timing link_rx linker_dist puppi_term puppi_sum \
-  puppi_weight output event_builder commit_engine apb_regs_w16 linker_resolve_small tf_hough_count tf_hough_stub tf_format tf_stub_store_layer tf_output tf_status
+  puppi_weight output event_builder commit_engine apb_regs_w16 linker_resolve_small tf_hough_count tf_hough_stub \
+  tf_format tf_stub_store_layer tf_output tf_status
 
 pnr:
 	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)

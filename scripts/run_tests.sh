@@ -97,9 +97,9 @@ job_list() {
           echo "calo_${name}_$tag calo_build_$tag dv/calo/run_calo.sh $n_eta $n_core $n_jets $out_delay $name"
       done
     done
-    # The pool splits a job line on spaces without removing quotes, so the pattern goes unquoted
     echo "calo_chain - dv/calo/chain/run_chain.sh chain"
     echo "calo_chain_particles - dv/calo/chain/run_chain.sh particles"
+    # The pool splits a job line on spaces without removing quotes, so the pattern goes unquoted
     echo "calo_model_test - python3 -m unittest discover -s dv/calo/model -p test_calo_*.py"
     echo "calo_accuracy - python3 dv/calo/model/calo_accuracy.py"
   fi
