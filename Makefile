@@ -77,7 +77,7 @@ synth:
 # Units laid out by make pnr, one at a time (names from syn/config.mk): Dahlia-PF's, then the track finder's
 PNR_UNITS ?= crc32 deskew_fifo region_sorter region_route vertex timing link_rx linker_dist puppi_term puppi_sum \
   puppi_weight output event_builder commit_engine apb_regs_w16 linker_resolve_small tf_hough_count tf_hough_stub \
-  tf_format tf_stub_store_layer tf_output tf_status
+  tf_format tf_stub_store_layer tf_output tf_status tf_readout_2col
 
 pnr:
 	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)

@@ -50,8 +50,7 @@ names are top-level scenarios of ``dv/tf/model/tf_gen.py`` run by ``make test``.
      - medium
      - The parameter ``N_STUBS`` (16 to 64) and layout unit by unit from one configuration and constraint file.
      - top-level build at ``N_STUBS`` 16; ``make pnr PNR_UNITS="tf_hough_count tf_hough_stub tf_format
-       tf_stub_store_layer tf_output tf_status"``, whose six units pass at WC and BC. The Hough column and the
-       readout lane at 2 columns (``tf_readout_2col``) have no finished layout and the fit stages are not laid out,
-       so this layout run is open. The register file and the commit engine, the same modules as Dahlia-PF's, pass
+       tf_stub_store_layer tf_output tf_status tf_readout_2col"``, whose seven units pass at WC and BC. The Hough
+       column has no finished layout and the fit stages are not laid out, so this layout run is open. The register file and the commit engine, the same modules as Dahlia-PF's, pass
        at 16 words (``make pnr PNR_UNITS="apb_regs_w16 commit_engine"``). The README's track finder known issues
        give the figures

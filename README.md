@@ -243,7 +243,7 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, M29 by eqy on the formatter, both run by `make formal`), 2 waived with their reasons (M07, M28) | `make mutants` |
 | synthesis at 440 MHz | no negative slack at the slow corner | whole block on the current RTL: 1,585,472 cells, 208,740 flops, 208,668 um^2, no failing endpoint at WC before placement, worst setup slack 589.4 ps (live banks into fit lane 0's residual stage), `paddr` to the `prdata` flops 725.0 ps, the 16 read buffer selects separate flops (see the known issues). Every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration with the registered read path 236,574 cells (29,442 flops), 586.5 ps (`paddr` to the `prdata` flops 787.1 ps); Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_top`, `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth UNIT=tf_top` netlist of the current RTL: `full_occupancy` passes with every cell replaced by its Liberty function (28 of 28 events matched the model with orbit 3564, 79 output words, latency 135 to 137 cycles from the last input word, `irq` right in all 2,089 cycles), in 2,517 s with the unit libraries built one at a time; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_eoe`, `status_valid`, `pready`, `pslverr`, `irq`) known in each of 400 idle and 400 running cycles after an 8-cycle reset, with 3 event statuses and 6 output words in the running part, in 590 s (`GL_CHECKS=test` and `GL_CHECKS=reset` run apart) | `make gl BLOCK=tf` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | six units pass at WC and BC under both launch models for unit inputs: the candidate counter (2,565 cells), the Hough edge unit (6,505), the formatter (6,738), one layer of the stub store at `N_STUBS` 16 (13,176), the output lane with its register file macro (1,355 cells and the macro) and the status unit (3,058); worst setup slack 112.5 ps (edge unit) and worst hold slack 6.5 ps (output lane, BC). The Hough column and the readout lane have no finished layout, and the fit stages and the configuration's sub-units are past 40,000 cells and not laid out (see the known issues) | `make pnr PNR_UNITS="tf_hough_count tf_hough_stub tf_format tf_stub_store_layer tf_output tf_status"` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | seven units pass at WC and BC under both launch models for unit inputs: the candidate counter (2,565 cells), the Hough edge unit (6,505), the formatter (6,738), one layer of the stub store at `N_STUBS` 16 (13,176), the output lane with its register file macro (1,355 cells and the macro), the status unit (3,058) and the readout lane at 2 columns (5,496); worst setup slack 112.5 ps (edge unit) and worst hold slack 6.5 ps (output lane, BC). The configuration's register file and commit engine pass at 16 words as Dahlia-PF's modules. The Hough column has no finished layout and the fit stages are not laid out (see the known issues) | `make pnr PNR_UNITS="tf_hough_count tf_hough_stub tf_format tf_stub_store_layer tf_output tf_status tf_readout_2col"` |
 
 ### Calorimeter trigger
 
@@ -416,6 +416,7 @@ Track finder:
   | Hough edge unit (`tf_hough_stub`) | 6,505 | 112.5 | 42.2 | 823.5 | 33.0 | about 49, in two parts | 2.27 |
   | output lane with its 128 x 64 register file macro (`tf_output`, at 20% utilization so that the macro fits) | 1,355 | 472.9 | 71.1 | 698.4 | 6.5 | 24.8 | 2.82 |
   | status unit (`tf_status`) | 3,058 | 715.9 | 24.8 | 820.8 | 49.1 | 15.1, detailed route and reports only | 1.66 |
+  | readout lane with 2 columns (`tf_readout_2col`, 3% utilization for its ports) | 5,496 | 753.3 | 73.5 | 1146.3 | 37.3 | 29.4 | 11.80 |
 
   The other units have no finished layout. The flow's detailed route of a unit of 30,000 cells took 6 to 10 GB
   here, and with the whole-block synthesis and the gate-level runs beside it, the machine's 24 GB ran out several
@@ -425,14 +426,16 @@ Track finder:
   after global route (setup 224.9 ps, hold 40.4 ps, flow estimates) when its detailed route was stopped. The
   readout lane reads the cells of its 8 columns on 21,896 ports, about ten times what the edge of a die of its
   size can place (the flow stops in pin placement), so it is laid out with 2 columns (`tf_readout_2col`, the same
-  walk over 32 rows); that layout reached global route with no violation (13,623 cells, setup 774.5 ps, hold
-  37.3 ps, flow estimates) and was then stopped by the kernel for memory. The detailed routes of the edge unit and
+  walk over 32 rows); its first attempt was stopped by the kernel for memory after global route, and the second,
+  with the machine's memory to itself in detailed route, passes (5,496 cells from synthesis, 13,623 after the flow's
+  buffering). The detailed routes of the edge unit and
   the status unit were stopped once for memory and resumed from their global route; the edge unit's minutes add
   both parts, and the status unit's first part, from synthesis to global route, was not timed. The configuration's
   register file (78,371 cells) and commit engine (158,556) at the track finder's 512 words are Dahlia-PF's modules,
-  which pass at 16 words (see Dahlia-PF's layout issue). The second attempts at the readout lane at 2 columns and
-  the Hough column, and first attempts at the fit stages whole (residual 51,041 cells, chi-squared 46,562, solve
-  73,013), are queued one detailed route at a time and had not finished when this was written. The design review's
+  which pass at 16 words (see Dahlia-PF's layout issue). The second attempt at the Hough column, whose synthesis,
+  placement, clock tree and global route ran beside the readout lane's detailed route, was in detailed route when
+  this was written, and the fit stages whole (residual 51,041 cells, chi-squared 46,562, solve 73,013) were queued
+  behind it and not started. The design review's
   layout run for finding T5 stays open until they are done.
 - The output lane is synthesized with its FIFO as the platform's 128 x 64 register file, whose single Liberty file
   serves both corners, so the timing at the RAM is not corner-accurate. The hold report before placement shows
