@@ -17,8 +17,8 @@ commit engine and the APB register file, made generic through parameters. No top
 Dahlia-PF is at release 1.0. Every feature below is built and tested at the top level, and the known issues at the
 end hold no data corruption or hang. Its full-design synthesis and both gate-level checks ran on the current RTL.
 The track finder is not released yet: several of its unit layouts are missing (see the known issues), while its
-whole-block synthesis and both gate-level checks passed on its current RTL. The calorimeter trigger is built and tested at its own top level;
-its coverage, proofs, layout and gate-level checks are not done yet.
+whole-block synthesis and both gate-level checks passed on its current RTL. The calorimeter trigger is built and
+tested at its own top level, and its coverage, proofs, layout and gate-level checks are not done yet.
 
 ```
  link 0,1 (tracks) --+                                          +--> vertex --+
