@@ -7,6 +7,7 @@ module dpf_sort_rank
   import dpf_pkg::*;
 #(
     parameter  int unsigned N_CAND  = 56,
+    parameter  int unsigned N_KEEP  = N_REGION_CANDS,
     parameter  int unsigned LATENCY = 8,
     localparam int unsigned SLOT_W  = $clog2(N_CAND)
 ) (
@@ -17,8 +18,8 @@ module dpf_sort_rank
     input dpf_cand_t in_cand[N_CAND],
 
     output logic out_valid,
-    output dpf_cand_t out_cand[N_REGION_CANDS],
-    output logic [SLOT_W-1:0] out_slot[N_REGION_CANDS],
+    output dpf_cand_t out_cand[N_KEEP],
+    output logic [SLOT_W-1:0] out_slot[N_KEEP],
     output logic [COUNT_W-1:0] out_region_trunc,
     output logic [COUNT_W-1:0] out_kept_nobj,
     output logic [COUNT_W-1:0] out_boundary
@@ -41,8 +42,8 @@ module dpf_sort_rank
 
   // The counts take the kept set from the upper half of the last stage's input, which needs the first level of the
   // last merge to lie in an earlier stage and the kept set to be exactly half the network.
-  if (P != 2 * N_REGION_CANDS || LAST_MERGE >= STAGE_LEVELS * (STAGES - 1)) begin : gen_size_check
-    $error("dpf_sort_rank: N_CAND must be %0d to %0d", N_REGION_CANDS + 1, 2 * N_REGION_CANDS);
+  if (P != 2 * N_KEEP || LAST_MERGE >= STAGE_LEVELS * (STAGES - 1)) begin : gen_size_check
+    $error("dpf_sort_rank: N_CAND must be %0d to %0d", N_KEEP + 1, 2 * N_KEEP);
   end
   if (LATENCY != STAGES + 1) begin : gen_latency_check
     $error("dpf_sort_rank: the network takes %0d cycles, not LATENCY", STAGES + 1);
@@ -166,7 +167,7 @@ module dpf_sort_rank
         if (stage_valid[s]) begin
           net_t data;
           data = sort_levels(net_q[s], FIRST, LAST);
-          for (int k = 0; k < int'(N_REGION_CANDS); k++) begin
+          for (int k = 0; k < int'(N_KEEP); k++) begin
             out_cand[k] <= data[k].cand;
             out_slot[k] <= data[k].slot;
           end

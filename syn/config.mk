@@ -43,6 +43,10 @@ unit_commit_engine = dpf_commit_engine WORDS 16
 unit_apb_regs_w16 = dpf_apb_regs ADDR_W 8 WORDS 16 N_COUNTERS 16 INC_W 10
 unit_sort_rank = dpf_sort_rank N_CAND 56
 unit_sort_merge = dpf_sort_merge SLOT_W 6
+# The ranking network and the merge at reduced sizes (258,264 and 112,161 cells at the default): 14 candidates
+# ranked to 8, and a list of 16 merged with 8, each with the default's register placement
+unit_sort_rank_small = dpf_sort_rank N_CAND 14 N_KEEP 8 LATENCY 5
+unit_sort_merge_small = dpf_sort_merge SLOT_W 4 N_LIST 16 N_IN 8
 unit_linker_lane = dpf_linker_lane N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
 unit_puppi_lane = dpf_puppi_lane N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
 unit_linker_dist = dpf_linker_dist
