@@ -108,6 +108,10 @@ job_list() {
       read -r bench regions tracks <<<"$unit"
       echo "${bench}_r${regions}_t${tracks} - dv/unit/run_unit.sh $bench $regions $tracks"
     done
+    for size in default small; do
+      echo "sort_rank_$size - dv/unit/sort_stages/run.sh rank $size"
+      echo "sort_merge_$size - dv/unit/sort_stages/run.sh merge $size"
+    done
   fi
   for target in regs model-test weight; do
     [[ $groups != *" $target "* ]] || echo "$target - make --no-print-directory $target"
