@@ -92,7 +92,9 @@ Fit lanes
    Each lane fetches the candidate's stubs from the stub store, selects one stub per layer, applies the weights of
    the hit pattern, computes chi-squared, applies the cuts and the duplicate test and formats the track word. The
    pipeline is exactly FIT_LAT cycles long, and every candidate comes out as exactly one of kept, rejected or
-   duplicate.
+   duplicate. The weighted sums are built as two modules split at the register that holds the pattern's 24
+   weights, because the whole stage is too large to lay out in one piece. ``dpf_tf_fit_weights`` picks the weights
+   from the event's bank, and ``dpf_tf_fit_sums`` holds the products, the registered adder tree and the fitted point.
 
 Output lanes
    Each output lane counts the results of an event over the 64 cycles after the first one and writes the kept track

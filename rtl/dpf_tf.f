@@ -21,6 +21,8 @@ rtl/dpf_tf_config.sv
 rtl/dpf_tf_fit_chi2.sv
 rtl/dpf_tf_fit_lane.sv
 rtl/dpf_tf_fit_residual.sv
+rtl/dpf_tf_fit_weights.sv
+rtl/dpf_tf_fit_sums.sv
 rtl/dpf_tf_fit_solve.sv
 rtl/dpf_tf_format.sv
 rtl/dpf_tf_front.sv

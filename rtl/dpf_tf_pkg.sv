@@ -25,6 +25,10 @@ package dpf_tf_pkg;
   // Signed column offset from the array centre, wide enough for twice the offset
   localparam int unsigned COLUMN_OFFSET_W = CAND_COLUMN_W + 2;
 
+  // Cell centre of a fit, x as the column offset times x_step and phi in row steps
+  localparam int unsigned X_CENTRE_W = COLUMN_OFFSET_W + 17;
+  localparam int unsigned PHI_CENTRE_W = 16;
+
   // Range that min_layers is clamped to
   localparam int unsigned MIN_LAYERS_LOW = 4;
   localparam int unsigned MIN_LAYERS_HIGH = 6;

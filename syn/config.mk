@@ -138,14 +138,21 @@ list_tf_stub_store_layer = rtl/dpf_tf.f
 wrap_tf_stub_store_layer = syn/wrap/dpf_tf_stub_store_layer_flat.sv
 hierarchical_tf_stub_store_layer = 0
 # The fit lane by its stages and the configuration's register file and commit engine at the track finder's
-# parameters. All but the formatter are past 40,000 cells and have no size parameter that shrinks them, so they
-# are synthesized for their figures and not laid out.
+# parameters. The residual and chi-squared stages are laid out whole, the solve stage in its two parts, and the
+# register file and commit engine at 16 words as the shared units above.
 unit_tf_fit_residual = dpf_tf_fit_residual_flat N_QPT 16 N_PHI 32
 list_tf_fit_residual = rtl/dpf_tf.f
 wrap_tf_fit_residual = syn/wrap/dpf_tf_fit_residual_flat.sv
 unit_tf_fit_solve = dpf_tf_fit_solve_flat N_QPT 16 N_PHI 32
 list_tf_fit_solve = rtl/dpf_tf.f
 wrap_tf_fit_solve = syn/wrap/dpf_tf_fit_solve_flat.sv
+# The solve stage in its two parts, split at the weight register
+unit_tf_fit_weights = dpf_tf_fit_weights_flat N_QPT 16 N_PHI 32
+list_tf_fit_weights = rtl/dpf_tf.f
+wrap_tf_fit_weights = syn/wrap/dpf_tf_fit_weights_flat.sv
+unit_tf_fit_sums = dpf_tf_fit_sums_flat
+list_tf_fit_sums = rtl/dpf_tf.f
+wrap_tf_fit_sums = syn/wrap/dpf_tf_fit_sums_flat.sv
 unit_tf_fit_chi2 = dpf_tf_fit_chi2_flat N_QPT 16 N_PHI 32
 list_tf_fit_chi2 = rtl/dpf_tf.f
 wrap_tf_fit_chi2 = syn/wrap/dpf_tf_fit_chi2_flat.sv

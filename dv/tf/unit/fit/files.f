@@ -7,6 +7,8 @@ rtl/dpf_tf_cand_if.sv
 rtl/dpf_tf_fetch_if.sv
 rtl/dpf_tf_track_if.sv
 rtl/dpf_tf_fit_residual.sv
+rtl/dpf_tf_fit_weights.sv
+rtl/dpf_tf_fit_sums.sv
 rtl/dpf_tf_fit_solve.sv
 rtl/dpf_tf_fit_chi2.sv
 rtl/dpf_tf_format.sv
