@@ -150,6 +150,8 @@ wrap_tf_fit_solve = syn/wrap/dpf_tf_fit_solve_flat.sv
 unit_tf_fit_weights = dpf_tf_fit_weights_flat N_QPT 16 N_PHI 32
 list_tf_fit_weights = rtl/dpf_tf.f
 wrap_tf_fit_weights = syn/wrap/dpf_tf_fit_weights_flat.sv
+# Both banks' weight tables come in on 16,896 ports for 3,256 um^2 of cells, which needs a die side of about 460 um
+utilization_tf_fit_weights = 1.5
 unit_tf_fit_sums = dpf_tf_fit_sums_flat
 list_tf_fit_sums = rtl/dpf_tf.f
 wrap_tf_fit_sums = syn/wrap/dpf_tf_fit_sums_flat.sv
