@@ -270,6 +270,14 @@ unless their description says otherwise. "All five" in the last column means all
      - pairs of EM and of hadronic showers two and three towers apart in eta, in phi or diagonally. Two seeds at three
        towers and one at two, for both kinds and both distances.
      - default
+   * - ``jet_spacing``
+     - 48 events of jet-like deposits four and five towers apart in eta, in phi and on both diagonals, in the core
+       and across each core edge, with unequal and exactly equal Et, and rows of three five towers apart whose middle
+       deposit is smaller than or equal to the outer two. At four towers only the larger deposit seeds a jet, or the
+       earlier one in raster order on a tie, and at five both do. A halo deposit never seeds but can block a core
+       deposit four towers away. Every placement that fits the build at least once, each one with exactly its
+       planned seeds, and 90 % of those seeds sent as jets.
+     - default, ``N_CORE`` 4
    * - ``hoe_fail``
      - hadrons whose EM seed fails H/E and becomes a hadronic cluster of the whole 3 x 3 Et, in every second event next
        to an electron three columns away whose 3 x 3 lies in the hadron's 5 x 5. ``em_failed`` counts them.
@@ -340,11 +348,13 @@ job pool as the other blocks' tests, each build once with its scenarios as soon 
    * - Build (N_ETA, N_CORE, N_JETS, OUT_DELAY)
      - Scenarios
    * - 32, 8, 12, 199 (default)
-     - all 36
+     - all 37
    * - 16, 8, 12, 199 and 32, 4, 12, 199 and 32, 8, 4, 199
      - ``full_grids``, ``dense_clusters``, ``dense_jets``, ``eta_edges``, ``phi_wrap`` and ``pileup``
    * - 32, 8, 12, 142 (d142)
      - the same six with ``link_errors`` and ``resets``
+
+The 32, 4, 12, 199 build also runs ``jet_spacing``.
 
 The cluster bound is 18 at ``N_ETA`` 16 and 22 at ``N_CORE`` 4, and the jet seed bound is 8 and 7. Both jet bounds are
 below ``N_JETS`` 12, so ``dense_jets`` makes the sorter truncate only at the default build (2 jets), at d142 (2 jets)
@@ -386,6 +396,9 @@ Corner cases
    * - two showers two and three towers apart
      - ``close_showers``
      - EM and hadronic pairs, one seed at two towers and two at three
+   * - two jet seeds four and five towers apart
+     - ``jet_spacing``
+     - one seed at four towers, by Et or by the tie order, and two at five, in the core and across each core edge
    * - H/E and isolation exactly at their limits
      - ``shape_limits``
      - at the limit and one count past it, under three pairs of limits

@@ -922,6 +922,138 @@ def close_showers(sc):
     return check
 
 
+SPACING_STEPS = ((1, 0), (0, 1), (1, 1), (1, -1))
+SPACING_GAPS = (algo.JET_RADIUS, algo.JET_RADIUS + 1)
+
+
+def spacing_cases(b):
+    """Every placement of jet_spacing that fits this build: pairs in the core, pairs across the core edge and rows
+    of three."""
+    cases = []
+    for step in SPACING_STEPS:
+        for gap in SPACING_GAPS:
+            if abs(step[1]) * gap < b.n_core:
+                cases += [("core", step, gap, larger) for larger in ("first", "second", "equal")]
+    for side in (-1, 1):
+        for d_row in (-1, 0, 1):
+            for gap in SPACING_GAPS:
+                cases += [("edge", (d_row, side), gap, larger) for larger in ("core", "halo", "equal")]
+    for step in SPACING_STEPS[:3]:
+        cases += [("three", step, SPACING_GAPS[1], middle) for middle in ("smaller", "equal")]
+    return cases
+
+
+def spacing_group(sc, case):
+    """Members (row, column, Et) of one placement at a random spot, and the members that must stay seeds."""
+    r = sc.rng
+    b = sc.build
+    first, last = algo.HALO, algo.HALO + b.n_core - 1
+    kind, step, gap, larger = case
+    big = r.randint(450, 900)
+    small = r.randint(big * 2 // 3, big - 1)
+    if kind == "core":
+        d_row, d_col = step[0] * gap, step[1] * gap
+        row = r.randrange(0, b.n_eta - d_row)
+        column = r.randint(max(first, first - d_col), min(last, last - d_col))
+        values = {"first": (big, small), "second": (small, big), "equal": (big, big)}[larger]
+        members = [(row, column, values[0]), (row + d_row, column + d_col, values[1])]
+        # on a tie the earlier member in raster order wins, and it is always the first here
+        winner = 1 if larger == "second" else 0
+        keep = [0, 1] if gap > algo.JET_RADIUS else [winner]
+    elif kind == "edge":
+        d_row, side = step
+        column = r.randint(first, first + gap - 1) if side < 0 else r.randint(last - gap + 1, last)
+        row = r.randrange(max(0, -d_row * gap), min(b.n_eta, b.n_eta - d_row * gap))
+        values = {"core": (big, small), "halo": (small, big), "equal": (big, big)}[larger]
+        members = [(row, column, values[0]), (row + d_row * gap, column + side * gap, values[1])]
+        halo_first = d_row < 0 or (d_row == 0 and side < 0)
+        halo_wins = larger == "halo" or (larger == "equal" and halo_first)
+        keep = [0] if gap > algo.JET_RADIUS or not halo_wins else []
+    else:
+        d_row, d_col = step[0] * gap, step[1] * gap
+        row = r.randrange(0, b.n_eta - 2 * d_row)
+        column = r.randint(max(first, d_col), min(last, b.columns - 1 - d_col))
+        middle = r.randint(big * 2 // 3, big - 1) if larger == "smaller" else big
+        members = [(row + k * d_row, column + (k - 1) * d_col, middle if k == 1 else big) for k in range(3)]
+        keep = [0, 1, 2]
+    seeds = {members[k][:2] for k in keep if first <= members[k][1] <= last}
+    return members, seeds
+
+
+def jet_spacing(sc):
+    """Jet-like deposits four and five towers apart in eta, in phi and on both diagonals, across the core edges and
+    in rows of three, with unequal and exactly equal Et."""
+    sc.start()
+    r = sc.rng
+    b = sc.build
+    n = 48
+    cases = spacing_cases(b)
+    r.shuffle(cases)
+    waiting = list(cases)
+    # members of two groups at least 9 apart keep each group's towers out of the other's windows and strips
+    clear = algo.STRIP_OUTER + 2
+    planned = {}
+    for k in range(n):
+        grid = sc.grid()
+        placed = []
+        taken = []
+        seeds = 0
+        for _ in range(len(waiting)):
+            case = waiting.pop(0)
+            fitted = None
+            for _ in range(60):
+                members, expected = spacing_group(sc, case)
+                if seeds + len(expected) <= b.n_jets and all(chebyshev(m[:2], t) >= clear for m in members
+                                                             for t in taken):
+                    fitted = members, expected
+                    break
+            if fitted is None:
+                waiting.append(case)
+                continue
+            members, expected = fitted
+            for row, column, value in members:
+                ecal = r.randint(0, value)
+                spread(grid, row, column, ecal, value - ecal, share=5)
+            taken += [m[:2] for m in members]
+            seeds += len(expected)
+            placed.append((case, members, expected))
+        if not waiting:
+            waiting = list(cases)
+        planned[sc.slot_start(k)] = placed
+        sc.send_grid(k, grid, event_id(0x2400, k))
+    sc.read_counters(sc.slot_start(n) + 40)
+    sc.finish()
+
+    def check(model):
+        matched = events = kept = wanted = 0
+        reached = set()
+        wrong = []
+        for event in output(model):
+            if not planned.get(event.start):
+                continue
+            found = {(j.row, j.column) for j in event.result.found}
+            sent_at = {(j.row, j.column) for j in event.result.sent_jets}
+            good = True
+            for case, members, expected in planned[event.start]:
+                near = {place for place in found if any(chebyshev(place, m[:2]) <= 2 for m in members)}
+                if near != expected:
+                    good = False
+                    wrong.append("%s %s: seeds %s, planned %s" % (case, members, sorted(near), sorted(expected)))
+                    continue
+                reached.add(case)
+                kept += len(expected & sent_at)
+                wanted += len(expected)
+            events += 1
+            matched += int(good)
+        missing = [case for case in spacing_cases(b) if case not in reached]
+        require(not wrong, "%d of %d events as planned, %d placements differ: %s" % (matched, events, len(wrong),
+                                                                                     "; ".join(wrong[:3])))
+        require(events == n and matched == n, "%d of %d events as planned" % (matched, events))
+        require(not missing, "%d placements never reached: %s" % (len(missing), missing[:3]))
+        require(kept >= 0.9 * wanted, "only %d of %d planned seeds sent as jets" % (kept, wanted))
+    return check
+
+
 def hoe_fail(sc):
     """Hadrons whose EM seed fails H/E and gives a hadronic cluster of its whole Et, some next to an electron
     whose 3 x 3 lies in the hadron's 5 x 5."""
@@ -1544,7 +1676,7 @@ def scenario(function):
 
 for _function in (full_grids, empty, single_electrons, single_jets, pileup, dense_clusters, dense_jets,
                   ties, core_edges, halo_jet, phi_wrap, eta_edges, event_boundary, shape_limits, thresholds_exact,
-                  below_pileup, close_showers, hoe_fail, saturated_masked, link_errors, silent_link,
+                  below_pileup, close_showers, jet_spacing, hoe_fail, saturated_masked, link_errors, silent_link,
                   id_learning, marker_errors, commit_bad_crc, commit_races, resets, apb_timing, register_edges):
     scenario(_function)
 for _part in "abcdefgh":
