@@ -129,6 +129,13 @@ bench checks the cycle rules of the commit against its own model of the specific
 It also checks ``pready``, ``pslverr`` and ``prdata`` in every cycle against the wait-state rule, and runs transfers
 with ``rst_apb`` and ``rst_core`` in their decode and completion cycles.
 
+The sorter's two networks also have benches of their own in ``dv/unit/sort_stages``, at the default sizes and at
+the reduced sizes that are laid out (a ranking of 14 candidates to 8, a list of 16 merged with 8). Each compares
+every result with a plain sort written in the testbench, over directed cases (no eligible candidate, only halo,
+equal pT, a tie across the kept boundary, a region that beats the whole list, ties across regions, back-to-back
+inputs at the minimum spacing) and 2,000 random inputs, and checks the latency and that results hold between
+updates.
+
 Coverage, formal and mutants
 ----------------------------
 

@@ -128,7 +128,7 @@ interface specification is `doc/calo_interface.rst`.
 | `dv/` | top-level test runner `run_top.sh`, Verilator build `build_sim.sh`, test list `top_tests.txt`, `known_issues.txt` |
 | `dv/model/` | Python reference model, NumPy float model and stimulus generator |
 | `dv/tb/` | top-level testbench with bus-functional models and scoreboard |
-| `dv/unit/` | unit testbenches of the linker, pile-up weighting, sorter and commit engine, and their runner |
+| `dv/unit/` | unit testbenches of the linker, pile-up weighting, sorter and commit engine, and their runner; benches of the sorter's ranking network and merge alone in `sort_stages/` |
 | `dv/tests/` | register header check |
 | `dv/coverage/` | cover points, exclusions and the coverage report |
 | `dv/gl/` | gate-level checks of the synthesized netlist |
@@ -205,7 +205,7 @@ says otherwise.
 | neutral weights within 1/64 of the NumPy float model | 99% | 99.88% of 22,479 neutrals (99.72% of the 9,978 with charged neighbours in the cone), worst error 0.0275 | `make weight` |
 | object balance | exact on every event | exact on every frame of every scenario, and checked by object identity in the model | `make test` |
 | boundary particles | output as inside one region | five particle kinds across every phi boundary, the phi wrap and an eta boundary, both ways round, on 8 builds | `make test` (`boundary_scan`) |
-| top-level tests | all pass | 74 of 74 over 8 builds (4 to 9 regions, 16 to 32 tracks), with `irq` checked in every cycle (835,875 cycles) and every APB read exactly, and 8 of 8 unit testbench runs | `make test` |
+| top-level tests | all pass | 74 of 74 over 8 builds (4 to 9 regions, 16 to 32 tracks), with `irq` checked in every cycle (835,875 cycles) and every APB read exactly, and 8 of 8 unit testbench runs; the ranking network and merge alone pass at the default and reduced sizes (2,044 and 2,035 rankings, 2,601 and 2,688 merges checked with seed 1) | `make test` (`sort_rank_*`, `sort_merge_*`) |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
 | line and branch coverage | 90% | 99.6% (lines and branches 913 of 917), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
 | formal proofs | every job proved | 12 of 12 jobs pass, Dahlia-PF's 5 and the track finder's 7 (see its table). Dahlia-PF's: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
