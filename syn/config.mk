@@ -57,6 +57,13 @@ unit_linker_resolve = dpf_linker_resolve N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
 # The resolve stage at a reduced region (98,800 cells at the default); the resolution tables keep their 4,096 ports
 unit_linker_resolve_small = dpf_linker_resolve N_TRK 8 N_HAD 6 N_EM 4 N_MU 2
 utilization_linker_resolve_small = 25
+# The lanes at the same reduced region, through wrappers that bring out only the configuration fields they read
+unit_linker_lane_small = dpf_linker_lane_flat N_TRK 4 N_HAD 4 N_EM 2 N_MU 1
+wrap_linker_lane_small = syn/wrap/dpf_linker_lane_flat.sv
+utilization_linker_lane_small = 25
+unit_puppi_lane_small = dpf_puppi_lane_flat N_TRK 4 N_HAD 4 N_EM 2 N_MU 1
+wrap_puppi_lane_small = syn/wrap/dpf_puppi_lane_flat.sv
+utilization_puppi_lane_small = 25
 
 # The weight table, the output frame and the register file's shadow bank take about 2,400, 4,500 and 8,600 pins,
 # which at 50% utilization is more than the die edge takes. The register file needs a perimeter of 822 um.
