@@ -29,10 +29,9 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 
 # Layout
-# UNIT selects one flat-ported unit for make pnr, given as its module and then its parameters. Units
-# over about 30,000 cells are not laid out, because that is about what routes in an hour here (make synth
-# reports the cells of every module). The lanes also carry both configuration banks on more than 10,000
-# ports.
+# UNIT selects one flat-ported unit for make pnr, given as its module and then its parameters. A unit past
+# 40,000 cells is laid out at a reduced size or by its parts (make synth reports the cells of every module),
+# and the lanes, which carry both configuration banks on more than 10,000 ports, through wrappers.
 UNIT ?=
 unit_crc32 = dpf_crc32
 unit_deskew_fifo = dpf_deskew_fifo WIDTH 71 DEPTH 17
@@ -57,13 +56,15 @@ unit_linker_resolve = dpf_linker_resolve N_TRK 24 N_HAD 16 N_EM 12 N_MU 4
 # The resolve stage at a reduced region (98,800 cells at the default); the resolution tables keep their 4,096 ports
 unit_linker_resolve_small = dpf_linker_resolve N_TRK 8 N_HAD 6 N_EM 4 N_MU 2
 utilization_linker_resolve_small = 25
-# The lanes at the same reduced region, through wrappers that bring out only the configuration fields they read
+# The lanes at a smaller region still (4 tracks, 4 hadronic and 2 EM clusters, 1 muon; 74,548 and 70,475 cells
+# with the resolve stage's 8, 6, 4 and 2), through wrappers that bring out only the configuration fields they read
 unit_linker_lane_small = dpf_linker_lane_flat N_TRK 4 N_HAD 4 N_EM 2 N_MU 1
 wrap_linker_lane_small = syn/wrap/dpf_linker_lane_flat.sv
 utilization_linker_lane_small = 25
 unit_puppi_lane_small = dpf_puppi_lane_flat N_TRK 4 N_HAD 4 N_EM 2 N_MU 1
 wrap_puppi_lane_small = syn/wrap/dpf_puppi_lane_flat.sv
-utilization_puppi_lane_small = 25
+# Its 6,714 pins need a die perimeter of 645 um, more than 25% utilization gives (632 um)
+utilization_puppi_lane_small = 22
 
 # The weight table, the output frame and the register file's shadow bank take about 2,400, 4,500 and 8,600 pins,
 # which at 50% utilization is more than the die edge takes. The register file needs a perimeter of 822 um.

@@ -255,8 +255,8 @@ every event status, every APB read and the `irq` level in every cycle with the r
 | --- | --- | --- | --- |
 | event rate at full occupancy | one event per 66 cycles with full grids on all four links | 27 back-to-back events of 64 words on every link (`full_grids`), every header at its slot's S + 199; 33 back-to-back events with 33 EM and 33 hadronic clusters (`dense_clusters`) and 33 with 14 jets and 2 truncated (`dense_jets`) | `make test` |
 | output header cycle | S + `OUT_DELAY` on all three links for every event, also across commits | S + `OUT_DELAY` on every event of every scenario, on all five builds (`OUT_DELAY` 199 and 142) | `make test` |
-| latency from the last input word to the last output word | at most 300 cycles | 80 to 196 cycles over 4,187 events of all top-level scenarios | `make test` |
-| every output word and event status equal to the fixed-point model, balance exact | every event | 4,865 of 4,865 events over 62 scenario runs on five builds, 54,699 output words, `irq` right in all 353,936 cycles, balance checked on every event status | `make test` |
+| latency from the last input word to the last output word | at most 300 cycles | 80 to 196 cycles over 4,283 events of all top-level scenarios | `make test` |
+| every output word and event status equal to the fixed-point model, balance exact | every event | 4,967 of 4,967 events over 64 scenario runs on five builds and the two chain tests, 55,892 output words, `irq` right in all 361,226 cycles, balance checked on every event status | `make test` |
 | sums against the NumPy float evaluation | HT, MHT x and y, MET x and y within the larger of 1% and two output counts for 99% of events | 100% of 600 generated pile-up events, worst error 0.6 counts | `make test` (`calo_accuracy`) |
 | isolated electrons above 10 GeV in the core | 99% found as one EM cluster with quality bits 0 and 1, within one tower | 100% of 2,000 (10 to 100 GeV, pile-up at the generator's default) | `make test` (`calo_accuracy`) |
 | single jets above 40 GeV in the core, \|eta\| below 1.2 | 95% found within one tower of their axis | 95.47% of 1,500 (40 to 200 GeV, 92.9% from 40 to 60 GeV) | `make test` (`calo_accuracy`) |
