@@ -76,8 +76,9 @@ synth:
 
 # Units laid out by make pnr, one at a time (names from syn/config.mk): Dahlia-PF's, then the track finder's
 PNR_UNITS ?= crc32 deskew_fifo region_sorter region_route vertex timing link_rx linker_dist puppi_term puppi_sum \
-  puppi_weight output event_builder commit_engine apb_regs_w16 linker_resolve_small tf_hough_count tf_hough_stub \
-  tf_format tf_stub_store_layer tf_output tf_status tf_readout_2col
+  puppi_weight output event_builder commit_engine apb_regs_w16 linker_resolve_small sort_merge_small sort_rank_small \
+  linker_lane_small puppi_lane_small tf_hough_count tf_hough_stub tf_hough_column tf_format tf_stub_store_layer \
+  tf_output tf_status tf_readout_2col tf_fit_residual tf_fit_weights tf_fit_sums tf_fit_chi2
 
 pnr:
 	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)

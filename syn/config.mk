@@ -158,8 +158,12 @@ wrap_tf_fit_solve = syn/wrap/dpf_tf_fit_solve_flat.sv
 unit_tf_fit_weights = dpf_tf_fit_weights_flat N_QPT 16 N_PHI 32
 list_tf_fit_weights = rtl/dpf_tf.f
 wrap_tf_fit_weights = syn/wrap/dpf_tf_fit_weights_flat.sv
-# Both banks' weight tables come in on 16,896 ports for 3,256 um^2 of cells, which needs a die side of about 460 um
-utilization_tf_fit_weights = 1.5
+# Both banks' weight tables come in on 16,896 ports for 3,256 um^2 of cells. With the platform's two pin layers
+# that needed a die of about 460 um a side at 1.5% utilization, whose clock tree of 8 to 9 buffers left 583 input
+# paths short of hold by up to 535 ps after the hold repair's buffer limit. Pins on M4, M5, M6 and M7 one track apart
+# fit the ports on a die of about 165 um a side.
+utilization_tf_fit_weights = 12
+pin_layers_tf_fit_weights = M4 M5 M6 M7
 unit_tf_fit_sums = dpf_tf_fit_sums_flat
 list_tf_fit_sums = rtl/dpf_tf.f
 wrap_tf_fit_sums = syn/wrap/dpf_tf_fit_sums_flat.sv
@@ -193,6 +197,12 @@ ifneq ($(UNIT),)
   endif
   ifneq ($(density_$(UNIT)),)
     export PLACE_DENSITY = $(density_$(UNIT))
+  endif
+  # Pin layers and spacing for a unit whose ports would otherwise need a die far larger than its cells
+  ifneq ($(pin_layers_$(UNIT)),)
+    export IO_PLACER_H = $(word 1,$(pin_layers_$(UNIT))) $(word 3,$(pin_layers_$(UNIT)))
+    export IO_PLACER_V = $(word 2,$(pin_layers_$(UNIT))) $(word 4,$(pin_layers_$(UNIT)))
+    export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
   endif
   ifneq ($(hierarchical_$(UNIT)),)
     export SYNTH_HIERARCHICAL = $(hierarchical_$(UNIT))
