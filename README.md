@@ -15,10 +15,11 @@ directly or be used alone. The three blocks share the timing unit, the link rece
 commit engine and the APB register file, made generic through parameters. No top pulls in another block's datapath.
 
 Dahlia-PF is at release 1.0. Every feature below is built and tested at the top level, and the known issues at the
-end hold no data corruption or hang. Its full-design synthesis and both gate-level checks ran on the current RTL.
-The track finder is not released yet: several of its unit layouts are missing (see the known issues), while its
-whole-block synthesis and both gate-level checks passed on its current RTL. The calorimeter trigger is built and
-tested at its own top level, and its coverage, proofs, layout and gate-level checks are not done yet.
+end hold no data corruption or hang. Its full-design synthesis and both gate-level checks ran on the RTL from before
+the sorter's merge and ranking network took size parameters, which a formal equivalence check shows changed neither
+stage at the default sizes (see the known issues).
+The track finder is at release 1.0 (see "Track finder and fitter"). The calorimeter trigger is built and tested at
+its own top level, and its coverage, proofs, layout and gate-level checks are not done yet.
 
 ```
  link 0,1 (tracks) --+                                          +--> vertex --+
@@ -59,6 +60,12 @@ r-z with a linearized least-squares fit from configured weight tables, and sends
 in Dahlia-PF's track frame and object format. Its header leaves at S + 199 for every event, where S is the slot start,
 so a Dahlia-PF whose timing markers run 18 bunch crossings behind sees every frame inside its header window. The
 interface specification is `doc/tf_interface.rst`.
+
+The track finder is at release 1.0. Every feature of its plan is built and tested at the top level, and the known
+issues at the end hold no data corruption or hang. Its coverage, proofs and mutants run on the current RTL. Its
+whole-block synthesis and both gate-level checks ran before the fit's solve stage was split into two modules for
+layout, and every unit of its plan is laid out but that split's weight pick, whose miss after two attempts is listed
+with the known issues.
 
 ```
  stub links 0-5 --> link_rx x6 --> event_builder --> stub store (3 events) ------------------+
@@ -210,10 +217,10 @@ says otherwise.
 | line and branch coverage | 90% | 99.6% (lines and branches 913 of 917), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
 | formal proofs | every job proved | 12 of 12 jobs pass, Dahlia-PF's 5 and the track finder's 7 (see its table). Dahlia-PF's: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30. M12 left the table when the APB register file took its wait state and its line went, and M40 was drawn in its place (killed by the commit unit bench) | `make mutants` |
-| CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | the three blocks together, on a clean clone with an empty HOME. Final tree, eight cores with `JOBS=4` while one layout and a gate-level run shared the machine: lint 44 s, lint, test and elab 12.8 min (770 s), all checks 24.1 min (1,443 s), 7 of 7 passed (16 of 16 formal jobs), build folder 2.5 GB. Two cores (`taskset -c 0,1`, `JOBS=2`, the other six cores running a second `.ci/run`, a layout and a gate-level run), on the tree before the last four calorimeter mutant proofs and waivers: lint 162 s, lint, test and elab 37.7 min (2,262 s), all checks 55.0 min (3,300 s); in that run and its eight-core twin `make mutants` failed only on the calorimeter rows that the later proofs and waivers cover. Not measured on eight idle cores | `.ci/run` |
-| synthesis at 440 MHz | no negative slack at the slow corner | current RTL, full default build: 1,514,551 cells, 180,423 flops, 196,200 um^2, worst setup slack 466.0 ps at WC before placement (linker lane into a distance unit), no failing endpoint. The APB read path now ends at the response flops, `paddr` to `prdata` flop 787.5 ps (it was the worst path, 46.6 ps to the `prdata` port, before the wait state). Units alone: APB register file 42,418 cells, 309.3 ps (`paddr` to the `prdata` flops 905.7 ps); commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 cells, all met in the earlier round | `make synth`, `make synth UNIT=...` |
-| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the current RTL: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in all 4,170 cycles checked), in 4,903 s with the unit libraries built one or two at a time for memory; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 745 s (`GL_CHECKS=test` and `GL_CHECKS=reset` run apart) | `make gl` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | sixteen units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), output formatter (28,971), event builder (33,292), timing unit (344) and link receiver (345), four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units, and at reduced sizes the commit engine and APB register file at 16 words (8,488 and 3,885) and the linker's resolve stage with 8 tracks (41,326); worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. The full-size APB register file (-1.7 ps of setup slack after global route, flow estimate) has no finished layout after two attempts and is listed; the sorter's merge and ranking stages and the lanes are not laid out (see known issues) | `make pnr` |
+| CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | the three blocks together, on a clean clone with an empty HOME. Final RTL and tests, eight cores with `JOBS=2` while layouts took the rest of the machine (a detailed route on six threads and earlier flow steps on two or three): lint 119 s, lint, test and elab 41.4 min (2,484 s), all checks 63.0 min (3,781 s), 7 of 7 passed (16 of 16 formal jobs), build folder 2.9 GB. An earlier tree without the sorter stage benches, eight cores with `JOBS=4` beside one layout and a gate-level run: lint, test and elab 12.8 min (770 s), all checks 24.1 min (1,443 s). Two cores (`taskset -c 0,1`, `JOBS=2`, the other six cores running a second `.ci/run`, a layout and a gate-level run), on the tree before the last four calorimeter mutant proofs and waivers: lint 162 s, lint, test and elab 37.7 min (2,262 s), all checks 55.0 min (3,300 s); in that run and its eight-core twin `make mutants` failed only on the calorimeter rows that the later proofs and waivers cover. Not measured on eight idle cores | `.ci/run` |
+| synthesis at 440 MHz | no negative slack at the slow corner | full default build, RTL equivalent to the current (see the known issues): 1,514,551 cells, 180,423 flops, 196,200 um^2, worst setup slack 466.0 ps at WC before placement (linker lane into a distance unit), no failing endpoint. The APB read path now ends at the response flops, `paddr` to `prdata` flop 787.5 ps (it was the worst path, 46.6 ps to the `prdata` port, before the wait state). Units alone: APB register file 42,418 cells, 309.3 ps (`paddr` to the `prdata` flops 905.7 ps); commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 cells, all met in the earlier round | `make synth`, `make synth UNIT=...` |
+| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the full-design synthesis above: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in all 4,170 cycles checked), in 4,903 s with the unit libraries built one or two at a time for memory; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 745 s (`GL_CHECKS=test` and `GL_CHECKS=reset` run apart) | `make gl` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | twenty units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), output formatter (28,971), event builder (33,292), timing unit (344) and link receiver (345), four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units, and at reduced sizes the commit engine and APB register file at 16 words (8,488 and 3,885), the linker's resolve stage with 8 tracks (41,326), the sector merge of a list of 16 with 8 (22,832), the ranking network of 14 candidates to 8 (30,941), and the linker lane (42,907) and pile-up lane (45,658) with 4 tracks, 4 hadronic and 2 EM clusters and 1 muon; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. The full-size APB register file (-1.7 ps of setup slack after global route, flow estimate) has no finished layout after two attempts and is listed (see known issues) | `make pnr` |
 
 The coverage figure comes from Verilator's line and block points over `rtl/dpf.f`, with the exclusions listed with
 their reasons in `dv/coverage/exclusions.txt`.
@@ -241,9 +248,9 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | line and branch coverage | 90% | 98.5% of `rtl/dpf_tf.f` (lines 290 of 290, branches 372 of 382; the track finder's own units 97.9%, the shared units 99.6%), 27 of 27 cover points hit, with two exclusions | `make coverage` |
 | formal proofs | every job proved | 7 of 7 jobs pass: readout walk of each lane (k-induction depth 3, 4 columns of 32 rows), candidate count (depth 7), Hough buffer lifetime over the whole front at `N_QPT` 8, `N_PHI` 16, `N_STUBS` 16 (depth 3), output FIFO order, single read and peak at full size (depth 3), the M08 mutant miter (depth 3) and the eqy proof of M29 | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, M29 by eqy on the formatter, both run by `make formal`), 2 waived with their reasons (M07, M28) | `make mutants` |
-| synthesis at 440 MHz | no negative slack at the slow corner | whole block on the current RTL: 1,585,472 cells, 208,740 flops, 208,668 um^2, no failing endpoint at WC before placement, worst setup slack 589.4 ps (live banks into fit lane 0's residual stage), `paddr` to the `prdata` flops 725.0 ps, the 16 read buffer selects separate flops (see the known issues). Every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration with the registered read path 236,574 cells (29,442 flops), 586.5 ps (`paddr` to the `prdata` flops 787.1 ps); Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_top`, `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
-| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth UNIT=tf_top` netlist of the current RTL: `full_occupancy` passes with every cell replaced by its Liberty function (28 of 28 events matched the model with orbit 3564, 79 output words, latency 135 to 137 cycles from the last input word, `irq` right in all 2,089 cycles), in 2,517 s with the unit libraries built one at a time; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_eoe`, `status_valid`, `pready`, `pslverr`, `irq`) known in each of 400 idle and 400 running cycles after an 8-cycle reset, with 3 event statuses and 6 output words in the running part, in 590 s (`GL_CHECKS=test` and `GL_CHECKS=reset` run apart) | `make gl BLOCK=tf` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | seven units pass at WC and BC under both launch models for unit inputs: the candidate counter (2,565 cells), the Hough edge unit (6,505), the formatter (6,738), one layer of the stub store at `N_STUBS` 16 (13,176), the output lane with its register file macro (1,355 cells and the macro), the status unit (3,058) and the readout lane at 2 columns (5,496); worst setup slack 112.5 ps (edge unit) and worst hold slack 6.5 ps (output lane, BC). The configuration's register file and commit engine pass at 16 words as Dahlia-PF's modules. The Hough column has no finished layout and the fit stages are not laid out (see the known issues) | `make pnr PNR_UNITS="tf_hough_count tf_hough_stub tf_format tf_stub_store_layer tf_output tf_status tf_readout_2col"` |
+| synthesis at 440 MHz | no negative slack at the slow corner | whole block, on the RTL from before the solve stage's split (see the known issues): 1,585,472 cells, 208,740 flops, 208,668 um^2, no failing endpoint at WC before placement, worst setup slack 589.4 ps (live banks into fit lane 0's residual stage), `paddr` to the `prdata` flops 725.0 ps, the 16 read buffer selects separate flops (see the known issues). Every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration with the registered read path 236,574 cells (29,442 flops), 586.5 ps (`paddr` to the `prdata` flops 787.1 ps); Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_top`, `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
+| gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth UNIT=tf_top` netlist of the synthesis above: `full_occupancy` passes with every cell replaced by its Liberty function (28 of 28 events matched the model with orbit 3564, 79 output words, latency 135 to 137 cycles from the last input word, `irq` right in all 2,089 cycles), in 2,517 s with the unit libraries built one at a time; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_eoe`, `status_valid`, `pready`, `pslverr`, `irq`) known in each of 400 idle and 400 running cycles after an 8-cycle reset, with 3 event statuses and 6 output words in the running part, in 590 s (`GL_CHECKS=test` and `GL_CHECKS=reset` run apart) | `make gl BLOCK=tf` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | eleven layouts pass at WC and BC under both launch models for unit inputs: the candidate counter (2,565 cells), the Hough edge unit (6,505), one Hough column (33,069), the formatter (6,738), one layer of the stub store at `N_STUBS` 16 (13,176), the output lane with its register file macro (1,355 cells and the macro), the status unit (3,058), the readout lane at 2 columns (5,496), and the fit lane's residual (51,041), solve sums (38,727) and chi-squared (46,562) stages; worst setup slack 53.1 ps (chi-squared stage, WC) and worst hold slack 6.5 ps (output lane, BC). The configuration's register file and commit engine pass at 16 words as Dahlia-PF's modules. The solve stage's weight pick (34,454 cells on 16,896 ports) has no finished layout after two attempts and is listed, with hold short by up to 535.5 ps after the clock tree in the first (see the known issues) | `make pnr PNR_UNITS="tf_hough_count tf_hough_stub tf_hough_column tf_format tf_stub_store_layer tf_output tf_status tf_readout_2col tf_fit_residual tf_fit_weights tf_fit_sums tf_fit_chi2"` |
 
 ### Calorimeter trigger
 
@@ -277,9 +284,13 @@ without failing. The rest of the list is here.
 
 Dahlia-PF:
 
-- The full-design synthesis in the results table ran on the current RTL (`make synth`, 11,734 s with the module
-  hierarchy kept, peak 8.5 GB, while the machine was shared), and the gate-level row is from `make gl` on that
-  netlist.
+- The full-design synthesis in the results table (`make synth`, 11,734 s with the module hierarchy kept, peak 8.5 GB,
+  while the machine was shared) and the gate-level row (`make gl` on that netlist) ran before the sector merge and
+  the ranking network took their size parameters. Yosys's equivalence commands (`equiv_make`, `equiv_simple`,
+  `equiv_induct`) proved each stage of the current RTL equal to the one synthesized, at the default sizes and on
+  the elaborated RTL (42,951 of 42,951 equivalence points of the merge, 29,020 of 29,020 of the ranking). That check
+  was run once by hand and is not part of `make formal`. Both stages also pass their unit benches and every
+  top-level test since.
 - The full-design timing in the results table is from before placement, with ideal clocks and unbuffered resets.
   Its hold report at BC shows flop-driven outputs such as `out_data` 23 ps short of the 68 ps that
   `syn/constraint.sdc` asks an output to hold after the edge. The laid-out units, whose outputs have the same
@@ -307,6 +318,10 @@ Dahlia-PF:
   | commit engine at 16 words | 8,488 | 103.5 | 42.0 | 422.5 | 55.6 | 15.7 | 3.34 |
   | APB register file at 16 words | 3,885 | 368.9 | 33.1 | 568.0 | 58.9 | 7.3 | 2.18 |
   | linker resolve stage, 8 tracks, 6 hadronic and 4 EM clusters, 2 muons (25% utilization) | 41,326 | 406.6 | 99.5 | 964.9 | 46.7 | 83.8 | 14.85 |
+  | sector merge, a list of 16 merged with 8 (`sort_merge_small`) | 22,832 | 543.0 | 59.9 | 1039.6 | 40.3 | 38.9 | 7.95 |
+  | ranking network, 14 candidates ranked to 8 (`sort_rank_small`) | 30,941 | 318.9 | 52.6 | 1235.3 | 50.8 | 49.7 | 9.87 |
+  | linker lane, 4 tracks, 4 hadronic and 2 EM clusters, 1 muon (`linker_lane_small`, 25% utilization) | 42,907 | 792.0 | 64.4 | 1221.2 | 30.0 | 69.6 | 17.35 |
+  | pile-up lane, the same region (`puppi_lane_small`, 22% utilization) | 45,658 | 56.0 | 56.2 | 870.3 | 23.2 | 89.2 | 21.58 |
 
   The pile-up weight unit and the output formatter have about 2,400 and 4,500 ports, more than the die edge takes at
   50% utilization, so they are laid out at 25%. The first layout of the pile-up sum missed hold: its first adder
@@ -351,10 +366,21 @@ Dahlia-PF:
   again with the own-tree launch, so their setup figures on such paths are not shown to hold under it.
   The linker's resolve stage (98,800 cells at the default) is laid out with 8 tracks, 6 hadronic clusters, 4 EM
   clusters and 2 muons (`UNIT=linker_resolve_small`, 41,326 cells, the resolution tables keeping their 4,096
-  ports), and passes; its detailed route peaked at 14.85 GB. The sorter's merge (112,161 cells) and ranking (258,264) stages are
-  tied to the package's 32 candidates per region and 64 outputs and have no parameter that shrinks them, and the
-  lanes are above 200,000 cells, so they are not laid out; splitting the ranking network along its pipeline
-  registers into modules of their own was not done.
+  ports), and passes; its detailed route peaked at 14.85 GB. The sorter's merge (112,161 cells) and ranking network
+  (258,264) take their sizes from parameters (`N_LIST` and `N_IN` of the merge, `N_CAND` and `N_KEEP` of the
+  ranking), which default to the package's 64 outputs and 32 candidates per region, and are laid out at reduced sizes
+  with the default's register placement: a list of 16 merged with 8 (`UNIT=sort_merge_small`) and 14 candidates
+  ranked to 8 in 5 stages (`UNIT=sort_rank_small`). Both stages pass their unit benches alone at the default and the
+  reduced sizes (`dv/unit/sort_stages`). The linker and pile-up lanes (214,883 and 322,827 cells) are laid out at a
+  region of 4 tracks, 4 hadronic and 2 EM clusters and 1 muon through wrappers that bring out only the configuration
+  fields they read (`UNIT=linker_lane_small`, `UNIT=puppi_lane_small`); at the resolve stage's region of 8, 6, 4 and
+  2 they gave 74,548 and 70,475 cells in `make synth`, past 40,000. The pile-up lane's first run stopped at pin
+  placement, its 6,714 pins needing a die perimeter of 645 um where 25% utilization gave 632 um, so it is laid out
+  at 22%. These four units ran in two parts: the flow up to global route (`make -f $FLOW_HOME/Makefile ... grt` with
+  the `make pnr` settings) with two or three flow cores beside other runs, then `NUM_CORES=6 make pnr`, which took
+  its detailed route on from there with no other detailed route beside it; their minutes add both parts. The detailed
+  routes of the linker and pile-up lanes peaked at 17.35 and 21.58 GB, the most of any unit here, so nothing else
+  of size can run beside the pile-up lane's.
 - `make gl` builds every unit of the netlist as a Verilator protected library, because the whole netlist does not
   fit in memory. The libraries take the testbench's random initial values: their models are created in the
   testbench's own Verilator context, so `+verilator+rand+reset+2` and the seed reach them, and every instance gets
@@ -362,12 +388,13 @@ Dahlia-PF:
   like a unit (it reads 00ff without the option, because its low eight flops are inverted, and 6491 and 03fc under
   seeds 1 and 2), and the probe passed in the run on the current netlist. Icarus needed more than 10.5 GB to compile the netlist for the reset check: its first start was stopped by the kernel at that size while layouts ran, and it passed when run again with more memory free. A unit above `GL_UNIT_CELLS` cells is built as its children's libraries instead, which Dahlia-PF's
   build does not use (no limit by default).
-- `.ci/run` of the three blocks took 12.8 minutes for lint, test and elab and 24.1 minutes in all on the eight-core
-  machine with `JOBS=4` (see the results table), while a layout and a gate-level run used part of the machine.
-  That meets the aim of 30 minutes for the whole run and misses the aim of 10 minutes for lint, test and elab. On two cores it took 37.7 minutes for lint, test
-  and elab and 55.0 minutes in all, within the 90 minutes that a two-core machine must meet, on a tree whose later
-  changes are two small proofs (about 10 s in `make formal`), mutant waivers and documents. Neither figure was taken
-  on an idle machine. The test stage is bound by its Verilator builds.
+- `.ci/run` of the three blocks on the final RTL and tests was run only with `JOBS=2` beside the layouts, where it
+  took 41.4 minutes for lint, test and elab and 63.0 minutes in all (see the results table). An earlier tree took
+  12.8 and 24.1 minutes with `JOBS=4` beside one layout and a gate-level run, which meets the aim of 30 minutes for
+  the whole run and misses the aim of 10 minutes for lint, test and elab. The benches of the ranking network and the
+  merge added since build the ranking at its default size in about 3.5 minutes of one core. On two cores an older
+  tree took 37.7 minutes for lint, test and elab and 55.0 minutes in all, within the 90 minutes that a two-core
+  machine must meet. No figure was taken on an idle machine. The test stage is bound by its Verilator builds.
 - A boundary particle is output exactly once only under the conditions of the interface specification ("Boundary
   particles"). Outside them, for example when one of its objects is truncated in one region or another object lies
   in the linking cone, its energy can appear twice or not at all. This is how the specification defines linking in
@@ -381,8 +408,8 @@ Dahlia-PF:
 
 Track finder:
 
-- The whole track finder (`make synth UNIT=tf_top`) was synthesized again on the current RTL, whose track finder
-  units are unchanged since the earlier run, and gave the same cells, flops, area and slacks: 3,566 s of synthesis
+- The whole track finder (`make synth UNIT=tf_top`) was synthesized again on the RTL of the time, whose track finder
+  units were unchanged since the earlier run, and gave the same cells, flops, area and slacks: 3,566 s of synthesis
   on a less loaded machine (8,690 s before, with a peak of 8.7 GB). Its timing is from before placement, with ideal clocks
   and unbuffered resets. The worst paths between units (each endpoint's worst path) are the live banks of the
   commit engine into the residual stage of fit lane 0 (589.4 ps) and lane 1 (632.9 ps), the engine into the
@@ -395,7 +422,16 @@ Track finder:
   UNIT=tf_top`), and their worst path, through the column's cell multiplexers into the readout lane's candidate
   registers, has 1,455.7 ps to spare. In the earlier netlist, where the front held the 16 copies, synthesis had
   merged them into one flop that drove every column.
-- `make gl BLOCK=tf` ran both checks on the netlist of cells of the current RTL (see the results table). The test
+- The fit lane's solve stage has since been split at its weight register into two modules of its own for layout
+  (see the layout issue below), with the same flops, logic, ports and latency, so the whole-block synthesis and the
+  gate-level checks are from the RTL before the split and were not run again. The split passes the fit lane's unit
+  bench at both builds and all 72 track finder jobs, and a lockstep simulation of the old and new stage over 400,000
+  random cycles, run once by hand, found no difference. A formal equivalence check of the two stages with Yosys's
+  equivalence commands was undecided: it matched every output and the weight, sum and parameter registers, left the
+  768 bits of the multiplier registers and 40 bits of the centre pipeline unproven, and ran out of its 6 GB in
+  induction.
+- `make gl BLOCK=tf` ran both checks on the netlist of cells of the whole-block synthesis above (see the results
+  table). The test
   and the reset check were run apart, the test while a layout's detailed route was running and the Icarus run of
   the reset check (about 10 GB while compiling) with no detailed route beside it. The output FIFOs are the platform's 128 x 64 register file in the
   netlist, and the platform's Verilog model of it has other ports, so the gate-level runs use a model of our own
@@ -403,10 +439,11 @@ Track finder:
   gate-level test runs with that orbit instead of the testbench's 72. The front (about 900,000 cells) would need
   around 15 GB as one library, so a unit above 400,000 cells (`GL_UNIT_CELLS`) has its own cells built with the top
   and each of its children built as a library.
-- Layout of the track finder's units (`make pnr`, the same `syn/config.mk` and `syn/constraint.sdc`, two flow
-  cores, while the machine was shared). Slacks are the worse of the SDC's launch model for unit inputs and a launch
-  from the unit's own clock tree (see Dahlia-PF's layout issue). These units pass at WC and BC with every net
-  routed and no DRC violation:
+- Layout of the track finder's units (`make pnr`, the same `syn/config.mk` and `syn/constraint.sdc`, while the
+  machine was shared). Slacks are the worse of the SDC's launch model for unit inputs and a launch from the unit's
+  own clock tree (see Dahlia-PF's layout issue). Every unit of the plan passes at WC and BC with every net routed and
+  no DRC violation, whole or in the parts below, except the fit solve stage's weight pick, which is listed as a miss
+  after two attempts (see the end of this item):
 
   | Unit | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes | Peak GB |
   | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -417,26 +454,44 @@ Track finder:
   | output lane with its 128 x 64 register file macro (`tf_output`, at 20% utilization so that the macro fits) | 1,355 | 472.9 | 71.1 | 698.4 | 6.5 | 24.8 | 2.82 |
   | status unit (`tf_status`) | 3,058 | 715.9 | 24.8 | 820.8 | 49.1 | 15.1, detailed route and reports only | 1.66 |
   | readout lane with 2 columns (`tf_readout_2col`, 3% utilization for its ports) | 5,496 | 753.3 | 73.5 | 1146.3 | 37.3 | 29.4 | 11.80 |
+  | one Hough column (`tf_hough_column`, `N_PHI` 32) | 33,069 | 202.2 | 58.5 | 447.9 | 51.5 | about 41, in two parts | 10.67 |
+  | fit residual stage (`tf_fit_residual`) | 51,041 | 61.5 | 43.9 | 854.4 | 12.2 | 49.4 | 15.72 |
+  | fit solve stage, sums (`tf_fit_sums`) | 38,727 | 81.7 | 62.0 | 826.0 | 31.3 | 31.1 | 10.97 |
+  | fit chi-squared stage (`tf_fit_chi2`) | 46,562 | 53.1 | 60.1 | 819.2 | 28.5 | 35.3 | 12.23 |
 
-  The other units have no finished layout. The flow's detailed route of a unit of 30,000 cells took 6 to 10 GB
-  here, and with the whole-block synthesis and the gate-level runs beside it, the machine's 24 GB ran out several
-  times: the kernel stopped the detailed routes of Dahlia-PF's output formatter, event builder and APB register
-  file and of the readout lane below, and the Hough column was stopped by hand to make room. One Hough column
-  (`tf_hough_column`, 35,818 cells, current RTL with its own read buffer select) had no setup or hold violation
-  after global route (setup 224.9 ps, hold 40.4 ps, flow estimates) when its detailed route was stopped. The
-  readout lane reads the cells of its 8 columns on 21,896 ports, about ten times what the edge of a die of its
-  size can place (the flow stops in pin placement), so it is laid out with 2 columns (`tf_readout_2col`, the same
-  walk over 32 rows); its first attempt was stopped by the kernel for memory after global route, and the second,
-  with the machine's memory to itself in detailed route, passes (5,496 cells from synthesis, 13,623 after the flow's
-  buffering). The detailed routes of the edge unit and
-  the status unit were stopped once for memory and resumed from their global route; the edge unit's minutes add
-  both parts, and the status unit's first part, from synthesis to global route, was not timed. The configuration's
+  The first seven ran with two flow cores. The Hough column and the fit stages ran in two parts: the flow up to
+  global route (`make -f $FLOW_HOME/Makefile ... grt` with the `make pnr` settings) with two or three flow cores
+  beside other runs, then `NUM_CORES=6 make pnr`, which took its detailed route on from there with no other detailed
+  route beside it; their minutes add both parts. The Hough column's first attempt was stopped by hand in detailed
+  route to make room in memory, with no setup or hold violation after global route (setup 224.9 ps, hold 40.4 ps,
+  flow estimates); its second passes (35,818 cells after the flow's buffering). The flow's detailed route of a unit
+  of 30,000 to 51,000 cells took 10 to 22 GB here, and with the whole-block synthesis and the gate-level runs beside
+  it, the machine's 24 GB ran out several times in earlier rounds: the kernel stopped the detailed routes of
+  Dahlia-PF's output formatter, event builder and APB register file and of the readout lane below. The readout lane
+  reads the cells of its 8 columns on 21,896 ports, about ten times what the edge of a die of its size can place
+  (the flow stops in pin placement), so it is laid out with 2 columns (`tf_readout_2col`, the same walk over 32
+  rows); its first attempt was stopped by the kernel for memory after global route, and the second, with the
+  machine's memory to itself in detailed route, passes (5,496 cells from synthesis, 13,623 after the flow's
+  buffering). The detailed routes of the edge unit and the status unit were stopped once for memory and resumed from
+  their global route; the edge unit's minutes add both parts, and the status unit's first part, from synthesis to
+  global route, was not timed. The fit lane (182,002 cells) is laid out by its stages. The residual and chi-squared
+  stages are laid out whole, past 40,000 cells. The solve stage (73,013 cells) is split at its weight register into
+  two modules of its own, `dpf_tf_fit_weights` (stage 0 to 1, the weight pick from the event's bank) and
+  `dpf_tf_fit_sums` (stages 1 to 7), with the same ports and latency as before. The sums pass. The configuration's
   register file (78,371 cells) and commit engine (158,556) at the track finder's 512 words are Dahlia-PF's modules,
-  which pass at 16 words (see Dahlia-PF's layout issue). The second attempt at the Hough column, whose synthesis,
-  placement, clock tree and global route ran beside the readout lane's detailed route, was in detailed route when
-  this was written, and the fit stages whole (residual 51,041 cells, chi-squared 46,562, solve 73,013) were queued
-  behind it and not started. The design review's
-  layout run for finding T5 stays open until they are done.
+  which pass at 16 words (see Dahlia-PF's layout issue).
+
+  The weight pick (`tf_fit_weights`, 34,454 cells and 3,256 um^2) takes both banks' weight tables on 16,896 ports and
+  has no finished layout after two attempts, so it is listed as a miss. The first, at 1.5% utilization with the
+  platform's two pin layers, had a die of about 467 um a side. Its clock tree of 8 to 9 buffers (853 um of wire per
+  sink on average) left 583 port-to-flop paths into the weight register short of hold by up to 535.5 ps, and the
+  flow stopped in the clock tree step when the hold repair reached its buffer limit after 15,295 buffers, with
+  -33.9 ps of setup slack on one output (96 minutes to the stop, 2.38 GB). The second places the pins on M4 to M7 one
+  track apart (`pin_layers_tf_fit_weights` in `syn/config.mk`, 17,707 pins in 24,072 places) at 12% utilization, on
+  a die of 166.7 um a side. Its clock tree has 3 to 4 buffers, and after it the flow found no setup violation and
+  repaired 261 hold endpoints with 1,701 buffers. Its detailed route had not finished when this was written. On this
+  unit the flow's metric reports after each step took 23 to 29 minutes each, longer than the step itself, so the
+  second attempt ran from its resizer step on with `SKIP_REPORT_METRICS=1`.
 - The output lane is synthesized with its FIFO as the platform's 128 x 64 register file, whose single Liberty file
   serves both corners, so the timing at the RAM is not corner-accurate. The hold report before placement shows
   flop-driven outputs 23 ps short of the SDC's output hold, as in Dahlia-PF's full-design run.
