@@ -289,7 +289,7 @@ Dahlia-PF:
   the ranking network took their size parameters. Yosys's equivalence commands (`equiv_make`, `equiv_simple`,
   `equiv_induct`) proved each stage of the current RTL equal to the one synthesized, at the default sizes and on
   the elaborated RTL (42,951 of 42,951 equivalence points of the merge, 29,020 of 29,020 of the ranking). That check
-  was run once by hand and is not part of `make formal`. Both stages also pass their unit benches and every
+  ran once outside `make` and is not part of `make formal`. Both stages also pass their unit benches and every
   top-level test since.
 - The full-design timing in the results table is from before placement, with ideal clocks and unbuffered resets.
   Its hold report at BC shows flop-driven outputs such as `out_data` 23 ps short of the 68 ps that
@@ -426,7 +426,7 @@ Track finder:
   (see the layout issue below), with the same flops, logic, ports and latency, so the whole-block synthesis and the
   gate-level checks are from the RTL before the split and were not run again. The split passes the fit lane's unit
   bench at both builds and all 72 track finder jobs, and a lockstep simulation of the old and new stage over 400,000
-  random cycles, run once by hand, found no difference. A formal equivalence check of the two stages with Yosys's
+  random cycles, run once outside `make`, found no difference. A formal equivalence check of the two stages with Yosys's
   equivalence commands was undecided: it matched every output and the weight, sum and parameter registers, left the
   768 bits of the multiplier registers and 40 bits of the centre pipeline unproven, and ran out of its 6 GB in
   induction.
@@ -462,8 +462,8 @@ Track finder:
   The first seven ran with two flow cores. The Hough column and the fit stages ran in two parts: the flow up to
   global route (`make -f $FLOW_HOME/Makefile ... grt` with the `make pnr` settings) with two or three flow cores
   beside other runs, then `NUM_CORES=6 make pnr`, which took its detailed route on from there with no other detailed
-  route beside it; their minutes add both parts. The Hough column's first attempt was stopped by hand in detailed
-  route to make room in memory, with no setup or hold violation after global route (setup 224.9 ps, hold 40.4 ps,
+  route beside it; their minutes add both parts. The Hough column's first attempt was stopped in detailed route to
+  make room in memory, with no setup or hold violation after global route (setup 224.9 ps, hold 40.4 ps,
   flow estimates); its second passes (35,818 cells after the flow's buffering). The flow's detailed route of a unit
   of 30,000 to 51,000 cells took 10 to 22 GB here, and with the whole-block synthesis and the gate-level runs beside
   it, the machine's 24 GB ran out several times in earlier rounds: the kernel stopped the detailed routes of
