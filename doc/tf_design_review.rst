@@ -53,6 +53,6 @@ names are top-level scenarios of ``dv/tf/model/tf_gen.py`` run by ``make test``.
        tf_format tf_stub_store_layer tf_output tf_status tf_readout_2col tf_fit_residual tf_fit_weights tf_fit_sums
        tf_fit_chi2"``. Eleven layouts pass at WC and BC: every unit of the plan, the stub store by one layer at
        ``N_STUBS`` 16, the readout lane at 2 columns and the fit lane by its stages, but the solve stage's weight pick
-       (``tf_fit_weights``), which has no finished layout after two attempts and is listed as a miss. The register file and the commit engine, the same modules as Dahlia-PF's, pass at 16 words (``make pnr
-       PNR_UNITS="apb_regs_w16 commit_engine"``). The README's track finder known issues
-       give the figures
+       (``tf_fit_weights``), which has no finished layout after two attempts and is listed as a miss. The register
+       file and the commit engine, the same modules as Dahlia-PF's, pass at 16 words (``make pnr
+       PNR_UNITS="apb_regs_w16 commit_engine"``). The README's track finder known issues give the figures
