@@ -489,7 +489,8 @@ Track finder:
   -33.9 ps of setup slack on one output (96 minutes to the stop, 2.38 GB). The second places the pins on M4 to M7 one
   track apart (`pin_layers_tf_fit_weights` in `syn/config.mk`, 17,707 pins in 24,072 places) at 12% utilization, on
   a die of 166.7 um a side. Its clock tree has 3 to 4 buffers, and after it the flow found no setup violation and
-  repaired 261 hold endpoints with 1,701 buffers. Its detailed route had not finished when this was written. On this
+  repaired 261 hold endpoints with 1,701 buffers. Its global route needed 11 extra iterations to clear congestion at
+  the pin edges, and its detailed route, at 17.8 GB in its first pass, had not finished when this was written. On this
   unit the flow's metric reports after each step took 23 to 29 minutes each, longer than the step itself, so the
   second attempt ran from its resizer step on with `SKIP_REPORT_METRICS=1`.
 - The output lane is synthesized with its FIFO as the platform's 128 x 64 register file, whose single Liberty file
