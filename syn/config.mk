@@ -159,9 +159,9 @@ unit_tf_fit_weights = dpf_tf_fit_weights_flat N_QPT 16 N_PHI 32
 list_tf_fit_weights = rtl/dpf_tf.f
 wrap_tf_fit_weights = syn/wrap/dpf_tf_fit_weights_flat.sv
 # Both banks' weight tables come in on 16,896 ports for 3,256 um^2 of cells. With the platform's two pin layers
-# that needed a die of about 460 um a side at 1.5% utilization, whose clock tree of 8 to 9 buffers left 583 input
+# that needed a die of 467 um a side at 1.5% utilization, whose clock tree of 8 to 9 buffers left 583 input
 # paths short of hold by up to 535 ps after the hold repair's buffer limit. Pins on M4, M5, M6 and M7 one track apart
-# fit the ports on a die of about 165 um a side.
+# fit the ports on a die of 167 um a side.
 utilization_tf_fit_weights = 12
 pin_layers_tf_fit_weights = M4 M5 M6 M7
 unit_tf_fit_sums = dpf_tf_fit_sums_flat
