@@ -71,7 +71,9 @@ module dpf_calo_cluster_chk
   assert property (@(posedge clk) disable iff (rst) window_shift |=> !window_shift);
 
   a_window_shift :
-  assert property (@(posedge clk) disable iff (rst) window_shift |-> window_rows[WINDOW_ROWS-1:1] == $past(
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && window_shift |-> window_rows[WINDOW_ROWS-1:1] == $past(
       window_rows[WINDOW_ROWS-2:0]
   ));
 

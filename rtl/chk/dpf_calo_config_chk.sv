@@ -122,7 +122,7 @@ module dpf_calo_config_chk
     assert property (@(posedge clk) disable iff (rst_core) owed_q[s] != '0 |-> result_age <= STAMP_W'(RESULTS_CYCLE));
 
     a_result_at_frame :
-    assert property (@(posedge clk) disable iff (rst_core) status_valid |-> $past(held_q[s]) != '0);
+    assert property (@(posedge clk) disable iff (rst_core) !$past(rst_core) && status_valid |-> $past(held_q[s]) != '0);
 
     a_result_room :
     assert property (@(posedge clk) disable iff (rst_core) held_q[s] <= DUE_W'(MAX_IN_FLIGHT));

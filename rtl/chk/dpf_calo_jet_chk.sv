@@ -65,7 +65,7 @@ module dpf_calo_jet_chk
   end
 
   a_shift_spacing :
-  assert property (@(posedge clk) disable iff (rst) window_shift |-> !$past(window_shift));
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && window_shift |-> !$past(window_shift));
 
   a_kept_rows :
   assert property (@(posedge clk) disable iff (rst) kept_new |-> kept_tags[WINDOW_ROWS-1:0] == $past(

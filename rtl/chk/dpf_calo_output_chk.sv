@@ -114,7 +114,7 @@ module dpf_calo_output_chk
   end
 
   a_header_after_start :
-  assert property (@(posedge clk) disable iff (rst) header == $past(frame_start));
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> header == $past(frame_start));
 
   a_header_type :
   assert property (@(posedge clk) disable iff (rst) header |-> out_data[HDR_TYPE_LSB+:HDR_TYPE_W] == TYPE);
@@ -123,7 +123,7 @@ module dpf_calo_output_chk
   assert property (@(posedge clk) disable iff (rst) header |-> out_data[HDR_BX_LSB-1:OH_TIMING+1] == '0);
 
   a_header_count :
-  assert property (@(posedge clk) disable iff (rst) header |-> header_count == $past(count));
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && header |-> header_count == $past(count));
 
   a_frame_contiguous :
   assert property (@(posedge clk) disable iff (rst) in_frame_q |-> out_valid);

@@ -115,7 +115,11 @@ module dpf_calo_towers_chk
   end
 
   a_counts_cycle :
-  assert property (@(posedge clk) disable iff (rst) counts_valid == $past(rows_valid && row.slot == GAP_SLOT));
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> counts_valid == $past(
+      rows_valid && row.slot == GAP_SLOT
+  ));
 
   a_counts :
   assert property (@(posedge clk) disable iff (rst) counts_valid |-> masked == masked_q && saturated == saturated_q);
