@@ -61,7 +61,7 @@ module dpf_event_builder_chk
   a_last_cycle :
   assert property (@(posedge clk) disable iff (rst) last |-> slot_cycle == 7'(DEADLINE + 1 - SLOT_CYCLES));
   a_index_step :
-  assert property (@(posedge clk) disable iff (rst) active && !first |-> index == $past(index) + 1'b1);
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && active && !first |-> index == $past(index) + 1'b1);
   a_valid_in_sequence :
   assert property (@(posedge clk) disable iff (rst) valid != '0 |-> active);
   a_start_spacing :
@@ -87,9 +87,15 @@ module dpf_event_builder_chk
 
     // Objects of an event come in index order and leave in index order
     a_push_first :
-    assert property (@(posedge clk) disable iff (rst) push[l] && !$past(push[l]) |-> push_index[l] == '0);
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        rst
+    ) && push[l] && !$past(
+        push[l]
+    ) |-> push_index[l] == '0);
     a_push_next :
-    assert property (@(posedge clk) disable iff (rst) push[l] && $past(
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        rst
+    ) && push[l] && $past(
         push[l]
     ) |-> push_index[l] == $past(
         push_index[l]

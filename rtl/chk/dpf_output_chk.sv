@@ -44,24 +44,38 @@ module dpf_output_chk
   assert property (@(posedge clk) disable iff (rst) out_last |-> out_valid);
 
   a_first_after_handover :
-  assert property (@(posedge clk) disable iff (rst) out_first == $past(sorted_valid));
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> out_first == $past(sorted_valid));
 
   a_handover_between_frames :
   assert property (@(posedge clk) disable iff (rst) sorted_valid |-> !sending);
 
-  // Frames are 66 contiguous words
+  // Frames are 66 contiguous words, and a core reset may cut one short
   a_frame_opens :
-  assert property (@(posedge clk) disable iff (rst) out_valid && !out_first |-> $past(out_valid) && !$past(out_last));
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && out_valid && !out_first |-> $past(
+      out_valid
+  ) && !$past(
+      out_last
+  ));
 
   a_frame_closes :
-  assert property (@(posedge clk) disable iff (rst) $past(out_valid) && !$past(out_last) |-> out_valid && !out_first);
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && $past(
+      out_valid
+  ) && !$past(
+      out_last
+  ) |-> out_valid && !out_first);
 
   a_frame_length :
   assert property (@(posedge clk) disable iff (rst) out_valid && !out_first |->
       out_last == (word_count_q == WORD_W'(FRAME_WORDS - 1)));
 
   a_frame_spacing :
-  assert property (@(posedge clk) disable iff (rst) out_first && $past(
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && out_first && $past(
       out_valid
   ) |-> since_first_q == WORD_W'(FRAME_WORDS));
 

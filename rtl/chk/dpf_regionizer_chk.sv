@@ -32,6 +32,11 @@ module dpf_regionizer_chk
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A reset empties the lists without a clear, so the list checks skip the first cycle after it.
+  logic reset_prev;
+
+  always_ff @(posedge clk) reset_prev <= rst;
+
   // Sorter lists
   // A list is ordered by {home, pT} with its valid entries first, so no halo entry sits ahead of a home entry.
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -95,18 +100,18 @@ module dpf_regionizer_chk
       // Between clears a list only grows, by at most two tracks or one cluster or muon per cycle
       a_trk_count :
       assert property (@(posedge clk) disable iff (rst)
-          cleared_prev || (count[0] >= count_prev[0] && count[0] <= count_prev[0] + 8'd2));
+          reset_prev || cleared_prev || (count[0] >= count_prev[0] && count[0] <= count_prev[0] + 8'd2));
       a_had_count :
       assert property (@(posedge clk) disable iff (rst)
-          cleared_prev || (count[1] >= count_prev[1] && count[1] <= count_prev[1] + 8'd1));
+          reset_prev || cleared_prev || (count[1] >= count_prev[1] && count[1] <= count_prev[1] + 8'd1));
       a_em_count :
       assert property (@(posedge clk) disable iff (rst)
-          cleared_prev || (count[2] >= count_prev[2] && count[2] <= count_prev[2] + 8'd1));
+          reset_prev || cleared_prev || (count[2] >= count_prev[2] && count[2] <= count_prev[2] + 8'd1));
       a_mu_count :
       assert property (@(posedge clk) disable iff (rst)
-          cleared_prev || (count[3] >= count_prev[3] && count[3] <= count_prev[3] + 8'd1));
+          reset_prev || cleared_prev || (count[3] >= count_prev[3] && count[3] <= count_prev[3] + 8'd1));
       a_cleared :
-      assert property (@(posedge clk) disable iff (rst) !cleared_prev || count == '0);
+      assert property (@(posedge clk) disable iff (rst) reset_prev || !cleared_prev || count == '0);
     end
   end
 

@@ -42,7 +42,9 @@ module dpf_timing_chk
 
   // Counters advance by one every cycle after lock
   a_slot_cycle_step :
-  assert property (@(posedge clk) disable iff (rst) locked && $past(
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && locked && $past(
       locked
   ) |-> slot_cycle == (($past(
       slot_cycle
@@ -64,27 +66,45 @@ module dpf_timing_chk
   a_bx_of_slot :
   assert property (@(posedge clk) disable iff (rst) slot_start |-> slot_bx == bx && cycle == '0);
   a_slot_bx_step :
-  assert property (@(posedge clk) disable iff (rst) slot_start && $past(
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && slot_start && $past(
       running
   ) |-> slot_bx == (($past(
       slot_bx
   ) + BX_W'(SLOT_STEP)) % BX_W'(ORBIT_BX)));
   a_slot_count_step :
-  assert property (@(posedge clk) disable iff (rst) slot_start && $past(
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && slot_start && $past(
       running
   ) |-> slot_count == $past(
       slot_count
   ) + 1'b1);
   a_slot_count_first :
-  assert property (@(posedge clk) disable iff (rst) slot_start && !$past(running) |-> slot_count == '0);
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && slot_start && !$past(running) |-> slot_count == '0);
   a_bank_stable :
-  assert property (@(posedge clk) disable iff (rst) !$past(slot_start) |-> $stable(slot_bank) && $stable(slot_epoch));
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && !$past(
+      slot_start
+  ) |-> $stable(
+      slot_bank
+  ) && $stable(
+      slot_epoch
+  ));
 
   // Orbit boundary warning
   a_orbit_pre :
   assert property (@(posedge clk) disable iff (rst) orbit_pre |=> slot_start && slot_bx == '0);
   a_orbit_pre_seen :
-  assert property (@(posedge clk) disable iff (rst) slot_start && slot_bx == '0 && $past(locked) |-> $past(orbit_pre));
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && slot_start && slot_bx == '0 && $past(
+      locked
+  ) |-> $past(
+      orbit_pre
+  ));
 
 endmodule
 

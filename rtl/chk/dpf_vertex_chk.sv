@@ -20,7 +20,7 @@ module dpf_vertex_chk
   a_once_per_slot :
   assert property (@(posedge clk) disable iff (rst) vertex_valid |=> !vertex_valid [* SLOT_CYCLES - 1]);
   a_hold :
-  assert property (@(posedge clk) disable iff (rst) !vertex_valid |-> $stable(vertex_value));
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && !vertex_valid |-> $stable(vertex_value));
 
   // A window centre is always a multiple of 8 counts
   a_z0_grid :
