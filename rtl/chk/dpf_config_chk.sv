@@ -8,6 +8,7 @@ module dpf_config_chk
     input logic rst_core,
     input logic rst_apb,
 
+    input logic locked,
     input logic slot_start,
     input logic orbit_pre,
     input logic event_done,
@@ -62,10 +63,12 @@ module dpf_config_chk
   end
 
   // Cycles of a pending commit since the inactive bank emptied
+  // The count stays at 0 while the timing is unlocked. A commit accepted before the lock can wait any number of
+  // cycles for the first orbit marker, and its bound starts with the orbit counters.
   logic [WAITED_W-1:0] waited;
 
   always_ff @(posedge clk) begin
-    if (rst_core || phase == COMMIT_IDLE || (phase == COMMIT_DRAIN && inflight[!active_bank] != 0)) begin
+    if (rst_core || !locked || phase == COMMIT_IDLE || (phase == COMMIT_DRAIN && inflight[!active_bank] != 0)) begin
       waited <= '0;
     end else if (waited != WAITED_W'(COMMIT_BOUND)) begin
       waited <= waited + 1'b1;
@@ -148,6 +151,7 @@ bind dpf_config dpf_config_chk #(
     .clk(clk),
     .rst_core(rst_core),
     .rst_apb(rst_apb),
+    .locked(tim.locked),
     .slot_start(tim.slot_start),
     .orbit_pre(tim.orbit_pre),
     .event_done(stat.event_done),
