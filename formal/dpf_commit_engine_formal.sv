@@ -11,6 +11,7 @@ module dpf_commit_engine_formal
     input logic clk,
     input logic rst_core,
     input logic rst_apb,
+    input logic orbit_marker,
     input logic commit_start,
     input logic [CFG_WORDS-1:0][31:0] shadow,
     input logic [31:0] expected_crc,
@@ -74,11 +75,32 @@ module dpf_commit_engine_formal
 
   // Orbit and events
   // The engine sees the orbit only through orbit_pre, so a short orbit proves the same and keeps the counters small.
-  // Slot starts and event ends are left free apart from the in-flight limit, which covers any event latency.
+  // As in the timing unit, a core reset unlocks the orbit, and the first orbit_marker after it locks the orbit and
+  // becomes its cycle 0. Slot starts and event ends are left free apart from the in-flight limit, which covers any
+  // event latency.
+  logic locked;
   logic [ORBIT_W-1:0] orbit_count;
-  initial orbit_count = '0;
-  always_ff @(posedge clk) orbit_count <= (orbit_count == ORBIT_W'(ORBIT_CYCLES - 1)) ? '0 : orbit_count + 1'b1;
-  assign orbit_pre = orbit_count == ORBIT_W'(ORBIT_CYCLES - 1);
+
+  initial begin
+    locked = 1'b0;
+    orbit_count = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_core) begin
+      locked <= 1'b0;
+      orbit_count <= '0;
+    end else if (!locked) begin
+      if (orbit_marker) begin
+        locked <= 1'b1;
+        orbit_count <= ORBIT_W'(1);
+      end
+    end else begin
+      orbit_count <= (orbit_count == ORBIT_W'(ORBIT_CYCLES - 1)) ? '0 : orbit_count + 1'b1;
+    end
+  end
+
+  assign orbit_pre = locked && orbit_count == ORBIT_W'(ORBIT_CYCLES - 1);
 
   logic [3:0] inflight[2];
   always_ff @(posedge clk) begin
@@ -97,14 +119,15 @@ module dpf_commit_engine_formal
 
   // Commit time
   // We count from the first cycle in which a pending commit finds the inactive bank empty. The copy takes CFG_WORDS
-  // cycles and the wait for the boundary less than an orbit, so the engine is idle again within BOUND cycles.
+  // cycles and the wait for the boundary less than an orbit, so the engine is idle again within BOUND cycles. The
+  // count stays at 0 while unlocked, because a commit can wait any number of cycles for the first orbit marker.
   localparam int unsigned BOUND = CFG_WORDS + ORBIT_CYCLES;
   localparam int unsigned WAITED_W = $clog2(BOUND + 1);
 
   logic [WAITED_W-1:0] waited;
 
   always_ff @(posedge clk) begin
-    if (rst_core || phase == COMMIT_IDLE || (phase == COMMIT_DRAIN && inflight[!active_bank] != '0)) begin
+    if (rst_core || !locked || phase == COMMIT_IDLE || (phase == COMMIT_DRAIN && inflight[!active_bank] != '0)) begin
       waited <= '0;
     end else if (waited != WAITED_W'(BOUND)) begin
       waited <= waited + 1'b1;
@@ -190,14 +213,17 @@ module dpf_commit_engine_formal
   end
 
   // Induction helpers
-  // The wait follows the copy index, and in the orbit wait it stays behind the orbit position. The flip count
-  // follows the orbit position until it saturates.
+  // In the copy the wait is at most one more than the copy index, and less when the lock came during the commit.
+  // In the orbit wait it stays behind the orbit position. The flip count follows the orbit position until it
+  // saturates.
   always_comb begin
     assert (orbit_count < ORBIT_W'(ORBIT_CYCLES));
+    if (!locked) assert (orbit_count == '0);
     if (started && !rst_core) begin
+      if (!locked) assert (waited == '0 && !flipped);
       if (phase != COMMIT_COPY) assert (dut.copy_index == '0);
       if (phase == COMMIT_DRAIN) assert (waited == '0);
-      if (phase == COMMIT_COPY) assert (waited == WAITED_W'(dut.copy_index) + 1'b1);
+      if (phase == COMMIT_COPY) assert (waited <= WAITED_W'(dut.copy_index) + 1'b1);
       if (phase == COMMIT_ORBIT) assert (waited <= WAITED_W'(CFG_WORDS) + WAITED_W'(orbit_count));
       assert (dut.inflight[0] == inflight[0] && dut.inflight[1] == inflight[1]);
       assert (5'(inflight[0]) + 5'(inflight[1]) <= 5'(MAX_INFLIGHT));
