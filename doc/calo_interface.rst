@@ -56,8 +56,8 @@ Test builds use ``ORBIT_BX`` 72.
 Ports
 -----
 
-There is one clock. Both resets are synchronous and active high. Every input is sampled on the rising edge of
-``clk``.
+There is one clock. Both resets are synchronous and active high, and one cycle of either reset is enough. Every
+input is sampled on the rising edge of ``clk``.
 
 .. list-table::
    :header-rows: 1
@@ -382,7 +382,8 @@ Output frames
 
 Each output link sends one frame per event: a header at S + ``OUT_DELAY`` and its words in consecutive cycles from
 S + ``OUT_DELAY`` + 1, with ``out_valid`` high on every word and ``out_eoe`` high on the last word (on the header
-when the count is 0). ``out_valid`` is low between frames. The three headers of an event leave in the same cycle.
+when the count is 0). ``out_valid`` is low between frames, and ``out_eoe`` and ``out_data`` of a link carry no
+meaning while its ``out_valid`` is low. The three headers of an event leave in the same cycle.
 
 * Link 0: type 2, the hadronic clusters in raster order of their seeds.
 * Link 1: type 3, the EM clusters in raster order of their seeds.
@@ -420,7 +421,8 @@ Event status
 ------------
 
 ``status_valid`` is high for one cycle per event, at S + ``OUT_DELAY``, and ``status`` carries the event's tag and
-every count of its balance. The packed order is the order of the table, event_id in the most significant bits.
+every count of its balance. ``status`` carries no meaning while ``status_valid`` is low. The packed order is the order
+of the table, event_id in the most significant bits.
 
 .. list-table::
    :header-rows: 1

@@ -51,8 +51,8 @@ fit in a short run.
 Ports
 -----
 
-There is one clock. Both resets are synchronous and active high. Every input is sampled on the rising edge of
-``clk``.
+There is one clock. Both resets are synchronous and active high, and one cycle of either reset is enough. Every
+input is sampled on the rising edge of ``clk``.
 
 .. list-table::
    :header-rows: 1
@@ -297,8 +297,8 @@ Expected event ID
 ~~~~~~~~~~~~~~~~~
 
 A header is well-formed when it is header-shaped, arrives in its slot's window as the first header-shaped word of
-the link in that window, and has the right BX field. At the end of each window (S + 16) the unit looks for a
-majority ID, an event ID carried by the well-formed headers of at least three links.
+the link in that window that no open frame takes as an object, and has the right BX field. At the end of each window
+(S + 16) the unit looks for a majority ID, an event ID carried by the well-formed headers of at least three links.
 
 * While the ID is not learned, it becomes learned when slot k has a majority ID m and slot k - 1 had the majority ID
   m - 1. The expected ID of slot k + 1 is then m + 1.
@@ -483,7 +483,8 @@ Output frame
 
 Each processed slot produces one frame of 66 words, with ``out_valid`` high on each. Words 0 to 63 are the output
 candidates in sorted order, followed by all-zero words where there are fewer than 64. Word 64 and word 65 are the
-trailer. ``out_first`` is high on word 0 and ``out_last`` on word 65. ``out_valid`` is low between frames.
+trailer. ``out_first`` is high on word 0 and ``out_last`` on word 65. ``out_valid`` is low between frames, and
+``out_first``, ``out_last`` and ``out_data`` carry no meaning while it is low.
 
 .. list-table:: Candidate word
    :header-rows: 1
@@ -645,8 +646,9 @@ The phases have exact cycles. A COMMIT accepted in cycle t starts the drain in c
 bank rises in the cycle after the slot start of an event that takes it and falls in the cycle after the event's last
 output word. The drain ends in the first cycle c >= t + 1 in which the count of the inactive bank is 0, and the words
 are copied in cycles c + 1 to c + 256. The decision falls in the first cycle at or after c + 256 that is the cycle
-before the slot start of an orbit boundary (S - 1). LAST_CRC takes the CRC of the copy in the cycle after its last
-word.
+before the slot start of an orbit boundary (S - 1). Before the lock no cycle is an S - 1, so the earliest decision is
+in the cycle before the orbit boundary ``ORBIT_BX`` bunch crossings after the locking cycle (L + 11 ``ORBIT_BX`` - 1
+for a lock in cycle L). LAST_CRC takes the CRC of the copy in the cycle after its last word.
 
 Registers
 ---------
@@ -655,8 +657,9 @@ Every APB transfer takes exactly one wait state. We call the first cycle of the 
 high) the decode cycle A and the second the completion cycle A + 1. In A ``pready`` is low and the slave decodes the
 transfer: a read samples its register, a write takes effect at the end of A, and the error decision is made. In A + 1
 ``pready`` is high, and ``prdata`` and ``pslverr`` come from flops loaded at the end of A. ``prdata`` is 0 for a write
-and for a read that returns ``pslverr``. Outside a completion cycle ``prdata`` is 0 and ``pready`` and ``pslverr`` are
-low. The next setup phase can start in A + 2 at the earliest, so access phases start at least three cycles apart. Reads
+and for a read that returns ``pslverr``. Outside a completion cycle ``pready`` is low, and ``prdata`` is 0 and
+``pslverr`` low, except in the first cycle of an APB reset, where they keep the response decided in the cycle before.
+The next setup phase can start in A + 2 at the earliest, so access phases start at least three cycles apart. Reads
 ignore ``pstrb``. A write changes only the bytes whose strobe is set. Unmapped and unaligned addresses return
 ``pslverr`` and read as 0. A read that returns ``pslverr`` reads as 0. IRQ_STATUS and IRQ_MASK writes never return
 ``pslverr``, and they act on bits 3:0 only when strobe 0 is set.
@@ -890,10 +893,11 @@ Resets
    * - Reset
      - What it does
    * - ``rst_core`` alone
-     - Unlocks the timing, forgets the event ID, empties every pipeline (events in flight are lost and never output),
-       aborts a pending commit, returns both live banks to their defaults, makes bank A active with epoch 0, and
-       clears the counters and IRQ_STATUS. The shadow bank, EXPECTED_CRC and IRQ_MASK keep their contents. Link words
-       and markers are ignored while it is high. After it, the block relocks at the next orbit marker.
+     - Unlocks the timing, forgets the event ID, empties every pipeline, aborts a pending commit, returns both live
+       banks to their defaults, makes bank A active with epoch 0, and clears the counters and IRQ_STATUS. Events in
+       flight are lost (the output word due in the first reset cycle is still sent, and ``out_valid`` is low from the
+       second cycle). The shadow bank, EXPECTED_CRC and IRQ_MASK keep their contents. Link words and markers are
+       ignored while it is high. After it, the block relocks at the next orbit marker.
    * - ``rst_apb`` alone
      - Returns the shadow bank to its defaults, EXPECTED_CRC and IRQ_MASK to 0, and aborts a pending commit. The live
        banks, the epoch, the counters, IRQ_STATUS and the datapath are untouched. ``pready`` is low while it is

@@ -51,8 +51,8 @@ use ``ORBIT_BX`` 72.
 Ports
 -----
 
-There is one clock. Both resets are synchronous and active high. Every input is sampled on the rising edge of
-``clk``.
+There is one clock. Both resets are synchronous and active high, and one cycle of either reset is enough. Every
+input is sampled on the rising edge of ``clk``.
 
 .. list-table::
    :header-rows: 1
@@ -367,7 +367,8 @@ Output frames
 Lane k sends its kept tracks on output link k in the order of its candidate list. Each link sends one frame per
 event: a header at S + 199 and then its tracks in consecutive cycles from S + 200, with ``out_valid`` high on every
 word and ``out_eoe`` high on the last word (on the header when there is no track). ``out_valid`` is low between
-frames. A lane keeps at most 64 tracks, the most a Dahlia-PF frame takes, so nothing is truncated at the output.
+frames, and ``out_eoe`` and ``out_data`` of a link carry no meaning while its ``out_valid`` is low. A lane keeps at
+most 64 tracks, the most a Dahlia-PF frame takes, so nothing is truncated at the output.
 
 .. list-table:: Output header word
    :header-rows: 1
@@ -401,7 +402,7 @@ Event status
 ------------
 
 ``status_valid`` is high for one cycle per event, at S + 199, and ``status`` carries the event's tag and every
-count of its balance.
+count of its balance. ``status`` carries no meaning while ``status_valid`` is low.
 
 .. list-table::
    :header-rows: 1
@@ -462,7 +463,7 @@ The shadow and live windows hold 512 words. Unused bits and unused words read as
      - Default
    * - 0
      - 15:0
-     - kr, K in 1/16 phi counts per x unit and 0.5 mm, 10 fraction bits
+     - kr, unsigned, K in 1/16 phi counts per x unit and 0.5 mm, 10 fraction bits
      - 6088 (K = 0.57 rad per m per GeV^-1)
    * - 1
      - 11:0
@@ -531,9 +532,9 @@ bank rises in the cycle after the slot start of an event that takes it and falls
 cycle. The drain ends in the first cycle c >= t + 1 in which the count of the inactive bank is 0, and the words are
 copied in cycles c + 1 to c + 512. The decision falls in the first cycle at or after c + 512 that is the cycle before
 the slot start of an orbit boundary (S - 1), and STATUS shows the orbit wait from the cycle after the copy to that
-cycle. LAST_CRC takes the CRC of the copy in the cycle after its last word, so a commit aborted in its orbit wait
-leaves LAST_CRC changed, and one aborted in the drain or the copy does not. A core reset clears LAST_CRC and STATUS
-bit 6, and an APB reset leaves both alone.
+cycle. As in Dahlia-PF, no cycle before the lock is an S - 1. LAST_CRC takes the CRC of the copy in the cycle after
+its last word, so a commit aborted in its orbit wait leaves LAST_CRC changed, and one aborted in the drain or the
+copy does not. A core reset clears LAST_CRC and STATUS bit 6, and an APB reset leaves both alone.
 
 Registers
 ---------
