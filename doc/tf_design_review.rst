@@ -28,8 +28,8 @@ names are top-level scenarios of ``dv/tf/model/tf_gen.py`` run by ``make test``.
      - At 0.25 GeV per count the rounding of pT alone is worth more than 1% below 12.5 GeV, so a pT target of 1% fails
        for most tracks even with exact arithmetic.
      - medium
-     - The target is the larger of 1% and one output count, against a float evaluation rounded to the output fields
-       the same way.
+     - The target is the larger of 1% and one output count, against the float fit with each field rounded to the
+       nearest output count.
      - ``tf_accuracy`` (fit accuracy per field)
    * - T3
      - An output FIFO of 85 words overflows at full occupancy, because an event's 64 tracks and the first tracks of

@@ -236,7 +236,7 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | event rate at full occupancy | one event per 66 cycles with 64 stubs on every link | 24 back-to-back events of 64 stubs on all six links (`full_occupancy`), and 37 back-to-back events with 64 kept tracks per lane, 2,819 tracks (`full_tracks`) | `make test` |
 | output header cycle | S + 199 for every event, also across commits | S + 199 on every event of every scenario, on all six builds | `make test` |
 | latency from the last input word to the last output word | at most 300 cycles | at most 206 cycles (at least 135) over 4,183 events of all top-level scenarios | `make test` |
-| fit accuracy against the NumPy float fit | 99% of output tracks with pT within the larger of 1% and one count, eta, phi and z0 within one count | 100% of 3,806 tracks from 600 generated events with hard tracks, pile-up and noise; the worst track is one count off in a field | `make test` (`tf_accuracy`) |
+| fit accuracy against the NumPy float fit (the same least-squares fit in double precision with exact weights for the nominal radii, on the same stubs and hit pattern, each field rounded to the nearest output count) | 99% of output tracks with pT within the larger of 1% and one count, eta, phi and z0 within one count | 100% of 3,806 tracks from 600 generated events with hard tracks, pile-up and noise; the worst track is one count off in a field | `make test` (`tf_accuracy`) |
 | efficiency for single tracks (pT above 3 GeV, \|z0\| below 150 mm, six layers, software default configuration) | at least 95% | 99.0% of 10,000 tracks (the misses were fits that left their cell and were dropped as duplicates) | `make test` (`tf_accuracy`) |
 | single tracks output twice | at most 5% | 0.05% of the same 10,000 tracks | `make test` (`tf_accuracy`) |
 | events mixing two configurations | zero across 200 random commits | zero: 2,432 events in eight runs of 25 commits, each commit changing `sector_phi` and `chi2_cut` and about one in ten with a bad CRC, every event equal to the model of its own epoch | `make test` (`commits_a` to `commits_h`) |
