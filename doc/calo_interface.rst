@@ -167,7 +167,7 @@ of them can arrive, so the smallest allowed value is 142.
 Tower links and the grid
 ------------------------
 
-The four links follow the frame rules of the Dahlia-PF interface specification (Input links) with type code 5 on
+The four links follow the frame rules of the Dahlia-PF interface specification (Link frames) with type code 5 on
 every link, and the event ID is learned from three of the four links. Object words carry no header-shaped pattern,
 because bits 63 to 60 are 0.
 
