@@ -206,10 +206,12 @@ assertions on internal state (the merge pipeline registers, the copy index) that
    * - ``dpf_commit_engine``
      - flips only at a boundary and at least one orbit apart, the epoch steps with the flip, drain and orbit wait end
        when they should, no event in flight on the inactive bank during copy and orbit wait, a pending commit is idle
-       again within ``CFG_WORDS`` + one orbit (322 cycles here) of the first cycle in which the inactive bank holds no
-       event, and a live bank changes only after a copy cycle in which it was inactive and held by no event in flight
+       again within ``CFG_WORDS`` + one orbit (322 cycles here) of locked timing from the first cycle in which the
+       inactive bank holds no event, and a live bank changes only after a copy cycle in which it was inactive and held
+       by no event in flight
      - smtbmc yices, k-induction depth 3
-     - reduced package, ``ORBIT_BX`` = 6 (66 cycles), at most 8 events in flight, CRC cut free
+     - one bit per word, ``ORBIT_BX`` = 6 (66 cycles), orbit locked by a free marker after each core reset, at most 8
+       events in flight, CRC cut free
      - 3 s
    * - ``dpf_sort_merge``
      - the list is in strict key order with live entries first, holds min(old + incoming, ``N_OUT``) entries, and a
@@ -225,12 +227,13 @@ assertions on internal state (the merge pipeline registers, the copy index) that
 
 Times are wall-clock on the shared build machine. At full size the commit bound is 256 + 11 x ``ORBIT_BX`` cycles
 (39,460 with 3564 bunch crossings per orbit), counted from the first cycle with the inactive bank empty, which is the
-cycle after the last event on it ends.
+cycle after the last event on it ends. The count only runs while the timing is locked, because a COMMIT accepted
+before the lock waits as long as the first orbit marker takes.
 
-The sector merge and the commit engine are proved on the shipped modules read with a reduced stand-in for
-``dpf_pkg`` (``formal/dpf_pkg_merge.sv`` and ``formal/dpf_pkg_commit.sv``), because the merge network of the full
-list and the 5,000-bit live banks with their word map do not decide in time. The merge model leaves out the
-following:
+The sector merge is proved on the shipped module read with a reduced stand-in for ``dpf_pkg``
+(``formal/dpf_pkg_merge.sv``), because the merge network of the full list does not decide in time. The commit engine
+is proved at its full 256 words with a mask that keeps bit 0 of each word, because the full live banks do not
+decide in time either. The merge model leaves out the following:
 
 * the sizes, 8 list entries and 3 incoming instead of 64 and 32, with 2-bit pT, region number and slot instead of
   16, 4 and 6 bits, so at most four regions merge into an event and the network has four levels (one, two and one
@@ -243,8 +246,10 @@ Any incoming entry may be marked, so the marked-entry property together with the
 merge the list holds exactly the ``N_OUT`` best entries of the event, each once. The merge helpers hold each pipeline
 register equal to the network levels before it, which the wrapper computes again from the list and the held region.
 In the commit model each live bank holds one bit per configuration word, so the 256-cycle copy and the choice of bank
-are those of the RTL while the word map is not. The timing unit is replaced by a free-running orbit counter, and slot
-starts and event ends are free within the in-flight limit, which covers any event latency.
+are those of the RTL while the word map is not. The timing unit is replaced by an orbit counter that stays unlocked
+after a core reset until a free marker input locks it, as the timing unit does, so a commit may start before the lock
+and wait there any number of cycles. Slot starts and event ends are free within the in-flight limit, which covers any
+event latency.
 
 The bound checkers carry the same properties as concurrent assertions, so every top-level and unit test checks them
 at full size:
