@@ -83,7 +83,7 @@ module dpf_tf_fit_chk
 
   // Candidates of an event follow its start without a gap, at most LANE_TRACKS of them
   a_cand_contiguous :
-  assert property (@(posedge clk) disable iff (rst) cand_valid && !cand_start |-> $past(cand_valid));
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && cand_valid && !cand_start |-> $past(cand_valid));
 
   a_cand_limit :
   assert property (@(posedge clk) disable iff (rst) cand_valid |-> cand_count < EVENT_COUNT_W'(LANE_TRACKS) ||

@@ -40,6 +40,7 @@ module dpf_tf_hough_chk
   logic [1:0] fresh_q;
   logic read_buffer_q;
   logic read_written_q;
+  logic rst_q;
   logic read_buffer;
   logic too_close;
 
@@ -64,6 +65,7 @@ module dpf_tf_hough_chk
     buffer_q <= fill_buffer;
     read_buffer_q <= read_buffer;
     read_written_q <= written[read_buffer];
+    rst_q <= rst;
   end
 
   always_comb begin
@@ -111,14 +113,16 @@ module dpf_tf_hough_chk
   assert property (@(posedge clk) disable iff (rst) locked[0] || locked[1] |-> locked[read_buffer]);
 
   a_rows_stable :
-  assert property (@(posedge clk) disable iff (rst) locked[read_buffer] && !threshold[read_buffer] |->
-                   rows_flat == $past(
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && locked[read_buffer] && !threshold[read_buffer] |-> rows_flat == $past(
       rows_flat
   ));
 
   // A candidate on cand was read from the read buffer in the cycle before
   a_read_write :
-  assert property (@(posedge clk) disable iff (rst) |cand_valid |-> !read_written_q && read_buffer_q == read_buffer);
+  assert property (@(posedge clk) disable iff (rst) !rst_q && |cand_valid |->
+                   !read_written_q && read_buffer_q == read_buffer);
 
 endmodule
 

@@ -130,8 +130,9 @@ module dpf_tf_output_chk
   a_stamps_room :
   assert property (@(posedge clk) disable iff (rst) due_q < DUE_W'(STAMPS));
 
+  // The cycle after a reset is not compared with the reset cycle, which still holds the state from before it
   a_header_after_start :
-  assert property (@(posedge clk) disable iff (rst) header == $past(frame_start));
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> header == $past(frame_start));
 
   a_header_type :
   assert property (@(posedge clk) disable iff (rst) header |-> out_data[HDR_TYPE_LSB+:HDR_TYPE_W] == TYPE_TRACK_OUT);

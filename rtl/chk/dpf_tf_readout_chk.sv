@@ -71,16 +71,20 @@ module dpf_tf_readout_chk
   assert property (@(posedge clk) disable iff (rst) init |-> ##2 start);
 
   a_start_has_init :
-  assert property (@(posedge clk) disable iff (rst) start |-> $past(init, 2));
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && !$past(rst, 2) && start |-> $past(init, 2));
 
   a_limit :
   assert property (@(posedge clk) disable iff (rst) valid |-> sent_now < SENT_W'(LANE_TRACKS));
 
   a_contiguous :
-  assert property (@(posedge clk) disable iff (rst) valid && !start |-> $past(valid) && window_q);
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && valid && !start |-> $past(valid) && window_q);
 
   a_order :
-  assert property (@(posedge clk) disable iff (rst) valid && !start |-> {walk, row} > $past({walk, row}));
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && valid && !start |-> {walk, row} > $past(
+      {walk, row}
+  ));
 
   a_inside :
   assert property (@(posedge clk) disable iff (rst) valid |-> walk < WALK_W'(N_COLUMNS) && {1'b0, row} < 7'(N_PHI));

@@ -95,11 +95,12 @@ module dpf_tf_status_chk
   assert property (@(posedge clk) disable iff (rst) frame_start |->
                    front_seen_q && front_age_q == STAMP_W'(FRONT_TO_FRAME));
 
+  // The cycle after a reset is not compared with the reset cycle, which still holds the state from before it
   a_status_after_frame :
-  assert property (@(posedge clk) disable iff (rst) status_valid == $past(frame_start));
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> status_valid == $past(frame_start));
 
   a_ready_before_frame :
-  assert property (@(posedge clk) disable iff (rst) frame_start == $past(ready));
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> frame_start == $past(ready));
 
   // Tag table
   a_tag_room :
