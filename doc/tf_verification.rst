@@ -111,6 +111,11 @@ quietly without covering its case.
    * - ``resets``
      - each reset alone and both together in traffic, an APB access and a link word in the first cycle after each,
        and a commit aborted by each reset
+   * - ``short_resets``
+     - core resets of exactly one cycle inside a lane 0 frame, on its header and on its last word, then one in each of
+       the 66 cycles of a slot whose stubs are arriving. Each relocks at the next orbit marker and traffic follows. Then
+       APB resets of one cycle under traffic with an access in the first cycle after, in a completion cycle, in a decode
+       cycle and in the copy of a commit
    * - ``apb_timing``
      - as Dahlia-PF's ``apb_timing``: transfers three cycles apart, reads of every register class whose value changes
        in their decode or completion cycle, and each reset alone in a decode cycle, in a completion cycle and just

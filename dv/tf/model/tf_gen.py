@@ -958,6 +958,137 @@ def apb_timing(sc):
     return block_apb_timing(sc, apb_traffic, m.W_SECTOR_PHI)
 
 
+def busy_event(sc, cfg, minimum=3):
+    """Stub words of an event that keeps at least minimum tracks on both lanes under cfg, and its result."""
+    for _ in range(300):
+        tracks = [sc.physics.track(pt_min=3.0, charge=1 - 2 * (i % 2)) for i in range(14)]
+        layers = sc.physics.event(tracks, noise=1)
+        result = evaluate(sc, cfg, layers)
+        if min(result.counts["tracks"]) >= minimum:
+            return layers, result
+    raise ScenarioError("no event with %d tracks on both lanes" % minimum)
+
+
+def short_resets(sc):
+    """One-cycle core resets inside an output frame, on its header and on its last word, then in every cycle of a
+    slot whose stubs are arriving, each followed by the relock and more traffic. Then one-cycle APB resets under
+    traffic: before a transfer in the first cycle after it, in a completion cycle, in a decode cycle and in the
+    copy of a commit."""
+    sc.start()
+    cfg = default_cfg(sc)
+    sent = [0]
+    counts = {}
+    busy = 3
+    sc.write(sc.slot_start(0) - 30, m.REG_IRQ_MASK, 0xF)
+
+    def traffic(first, last, frame=False):
+        # the silent link of slot 1 raises IRQ_STATUS bit 2 ahead of the reset
+        for k in range(first, last):
+            if frame and k == busy:
+                layers, result = busy_event(sc, cfg)
+                counts[sc.slot_start(k)] = result.counts["tracks"]
+            else:
+                layers = sc.physics.event([sc.physics.track(pt_min=3.0) for _ in range(3)], noise=2)
+            if k == 1:
+                layers[sent[0] % m.N_LAYERS] = None
+            sc.send_event(k, layers, event_id(0xE100, sent[0]))
+            sent[0] += 1
+
+    # core resets, each in its own lock, on the lane 0 frame of the busy slot or in the input of slot busy + 2
+    cuts = []
+    for case in ["inside", "header", "last"] + list(range(m.SLOT_CYCLES)):
+        frame = isinstance(case, str)
+        traffic(0, busy + 1, frame)
+        if frame:
+            header = sc.slot_start(busy) + m.HEADER_CYCLE
+            words = counts[sc.slot_start(busy)][0]
+            cycle = {"inside": header + 1 + words // 2, "header": header, "last": header + words}[case]
+        else:
+            cycle = sc.slot_start(busy + 2) + case
+        if case == "last":
+            pending = sc.commit(sc.slot_start(0) + 10, [(m.W_SECTOR_PHI, 201)])
+            require(sc.commit_plan(pending)[1] > cycle, "the commit is not in its copy at the reset")
+        sc.reset(cycle, 1, 0, 1)
+        cuts.append((case, cycle, sc.slot_start(busy)))
+        if case == "inside":
+            sc.read(cycle, m.REG_STATUS, exact=True)
+            sc.read(cycle + 3, m.REG_STATUS, exact=True)
+        elif case == "header":
+            sc.read(cycle - 1, m.REG_CNT_EVENTS, exact=True)
+            sc.read(cycle + 2, m.REG_STATUS, exact=True)
+        elif case == "last":
+            sc.read(cycle, LIVE_SECTOR_PHI, exact=True)
+            sc.read(cycle + 3, m.REG_STATUS, exact=True)
+        elif case == 30:
+            sc.write(cycle + 1, m.REG_IRQ_MASK, 0xF, exact=True)
+            sc.read(cycle + 4, m.REG_CNT_EVENTS, exact=True)
+        lock = next_marker(sc, cycle + 1)
+        traffic(busy + 1, sc.slot_of(lock))
+        sc.relock(lock)
+        sc.read(lock + 1, m.REG_STATUS, exact=True)
+
+    # APB resets under traffic
+    traffic(0, 16)
+    apb_cases = []
+    cycle = sc.slot_start(4) + 40
+    sc.reset(cycle, 0, 1, 1)
+    # the setup phase of the next transfer sits in the reset cycle
+    sc.apb_cycles.discard(cycle)
+    apb_cases.append(("after", sc.write(cycle + 1, m.REG_IRQ_MASK, 0xF, exact=True), [cycle + 1]))
+    sc.read(cycle + 4, m.REG_IRQ_MASK, exact=True)
+
+    cycle = sc.slot_start(6) + 20
+    sc.write(cycle - 10, m.REG_EXPECTED_CRC, 0x5EED)
+    op = sc.write(cycle - 1, m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, 91, exact=True)
+    sc.reset(cycle, 0, 1, 1)
+    sc.shadow[m.W_SECTOR_PHI] = 91
+    apb_cases.append(("completion", op, [cycle - 1, cycle + 1]))
+    sc.read(cycle + 4, m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, exact=True)
+    sc.read(cycle + 7, m.REG_EXPECTED_CRC, exact=True)
+
+    cycle = sc.slot_start(8) + 50
+    sc.write(cycle - 10, m.REG_EXPECTED_CRC, 0xC0FFEE)
+    op = sc.read(cycle, m.REG_EXPECTED_CRC, exact=True)
+    sc.reset(cycle, 0, 1, 1)
+    apb_cases.append(("decode", op, [cycle + 1]))
+
+    aborted = sc.commit(sc.slot_start(9), [(m.W_SECTOR_PHI, 202)])
+    cycle = sc.commit_plan(aborted)[0] + 200
+    sc.reset(cycle, 0, 1, 1)
+    sc.read(cycle + 3, m.REG_STATUS, exact=True)
+    sc.read(cycle + 6, m.REG_LAST_CRC, exact=True)
+    sc.read_counters(sc.slot_start(16) + 40)
+    sc.finish()
+
+    def check(model):
+        require(not model.decisions, "a commit aborted by a reset was decided")
+        levels = model.irq_pin()
+
+        def irq_at(cycle):
+            return next((level for first, last, level in levels if first <= cycle <= last), None)
+
+        for case, cycle, start in cuts:
+            event = next(e for e in model.events if e.start == start)
+            require(all(e.lost for e in model.events if e.start < cycle <= e.header_cycle),
+                    "an event in flight at the reset in cycle %d is output" % cycle)
+            if case == "header":
+                require(event.lost, "the event whose header meets the reset is output")
+            elif case in ("inside", "last"):
+                require(not event.lost and event.cut == cycle, "the busy event is not cut by the reset")
+                position = cycle - event.header_cycle
+                words = counts[start][0]
+                require(0 < position < words if case == "inside" else position == words,
+                        "the reset in cycle %d is word %d of a frame of %d tracks" % (cycle, position, words))
+            require(irq_at(cycle) == 1 and irq_at(cycle + 1) == 0, "irq does not fall after the reset in cycle %d"
+                    % cycle)
+        for case, op, decodes in apb_cases:
+            require(op.decodes == decodes, "the %s transfer in cycle %d was decoded in %s, planned %s" %
+                    (case, op.cycle, op.decodes, decodes))
+        relocks = [e for e in output(model) if e.start > cuts[-1][1]]
+        require(len(relocks) >= 14, "few events after the last relock")
+    return check
+
+
 def stub_overrun(sc):
     """Frames of 65 stubs on one link at a time, whose last stub is past the 64 that a link takes, with headers
     counting 65 and 64 and a clean slot after each, then late frames of 64 stubs that run past the deadline."""
@@ -1056,7 +1187,7 @@ def config_limits(sc):
 SCENARIOS = {f.__name__: f for f in (full_occupancy, full_tracks, empty, single_tracks, pileup, dense_jets, edges,
                                      cell_three, residual_ties, cell_edge_fit, cuts_exact, link_errors, id_learning,
                                      marker_errors, commit_bad_crc, commit_races, resets, commit_phases,
-                                     register_edges, apb_timing)}
+                                     register_edges, apb_timing, short_resets)}
 for part in "abcdefgh":
     SCENARIOS["commits_" + part] = commits
 SCENARIOS["stub_overrun"] = stub_overrun
