@@ -116,6 +116,11 @@ quietly without covering its case.
        the 66 cycles of a slot whose stubs are arriving. Each relocks at the next orbit marker and traffic follows. Then
        APB resets of one cycle under traffic with an access in the first cycle after, in a completion cycle, in a decode
        cycle and in the copy of a commit
+   * - ``commit_unlocked``
+     - at the design's ``ORBIT_BX`` of 3564, a COMMIT accepted after the opening reset while no marker has come yet
+       (the first comes in cycle 4,200). It drains and copies unlocked and applies at the first orbit boundary after
+       the lock, one orbit after the locking cycle. STATUS, LAST_CRC, LIVE, the applied counter, IRQ_STATUS and the
+       epoch of the frames are checked around the copy, the lock and the decision
    * - ``apb_timing``
      - as Dahlia-PF's ``apb_timing``: transfers three cycles apart, reads of every register class whose value changes
        in their decode or completion cycle, and each reset alone in a decode cycle, in a completion cycle and just

@@ -1089,6 +1089,50 @@ def short_resets(sc):
     return check
 
 
+def commit_unlocked(sc):
+    """A COMMIT accepted after the resets and more than 4,000 cycles before the first orbit marker. Its drain and
+    copy run at once, and it applies at the first orbit boundary after the lock, one orbit after the locking cycle.
+    Traffic runs after the lock and around that boundary."""
+    sc.start(timing=4200)
+    sc.write(12, m.REG_IRQ_MASK, m.IRQ_APPLIED, exact=True)
+    at = sc.commit(20, [(m.W_SECTOR_PHI, 321), (m.W_CHI2_CUT, 300)])
+    drain, copy_end, decision = sc.commit_plan(at)
+    require(decision == sc.lock + sc.build.orbit_cycles - 1, "the commit is not decided one orbit after the lock")
+
+    # drain, copy and orbit wait before the lock
+    sc.read(drain + 2, m.REG_STATUS, exact=True)
+    probe(sc, copy_end, [m.REG_STATUS, m.REG_LAST_CRC], 1, reach=4)
+    middle = (copy_end + sc.lock) // 2
+    waiting = sc.read(middle, m.REG_STATUS, exact=True)
+    sc.read(middle + 3, LIVE_SECTOR_PHI, exact=True)
+    probe(sc, sc.lock, [m.REG_STATUS], 0, reach=4)
+
+    # traffic after the lock and across the boundary
+    first = sc.slot_after(decision + 1)
+    for k in list(range(6)) + list(range(first - 4, first + 6)):
+        sc.send_event(k, sc.physics.event([sc.physics.track(pt_min=3.0) for _ in range(3)], noise=2),
+                      event_id(0xE200, k))
+    sc.expect_epoch(first - 1, 0)
+    sc.expect_epoch(first, 1)
+
+    # decision, interrupt and its clear
+    probe(sc, decision + 1, [m.REG_STATUS, LIVE_SECTOR_PHI, m.REG_CNT_APPLIED, m.REG_IRQ_STATUS], 0, reach=4)
+    sc.read(decision + 10, m.REG_STATUS)
+    sc.read(decision + 20, m.REG_LAST_CRC)
+    sc.write(decision + 30, m.REG_IRQ_STATUS, m.IRQ_APPLIED)
+    sc.read(decision + 33, m.REG_IRQ_STATUS)
+    sc.finish()
+
+    def check(model):
+        require(model.decisions == [(decision, True)], "decisions %s, planned one in cycle %d" % (model.decisions,
+                                                                                                  decision))
+        require(waiting.data & 0x1F == 0x1C, "STATUS before the lock reads %s, planned an orbit wait unlocked" %
+                waiting.data)
+        epochs = [e.epoch for e in output(model)]
+        require(0 in epochs and 1 in epochs, "the frames do not show the epoch change")
+    return check
+
+
 def stub_overrun(sc):
     """Frames of 65 stubs on one link at a time, whose last stub is past the 64 that a link takes, with headers
     counting 65 and 64 and a clean slot after each, then late frames of 64 stubs that run past the deadline."""
@@ -1187,7 +1231,7 @@ def config_limits(sc):
 SCENARIOS = {f.__name__: f for f in (full_occupancy, full_tracks, empty, single_tracks, pileup, dense_jets, edges,
                                      cell_three, residual_ties, cell_edge_fit, cuts_exact, link_errors, id_learning,
                                      marker_errors, commit_bad_crc, commit_races, resets, commit_phases,
-                                     register_edges, apb_timing, short_resets)}
+                                     register_edges, apb_timing, short_resets, commit_unlocked)}
 for part in "abcdefgh":
     SCENARIOS["commits_" + part] = commits
 SCENARIOS["stub_overrun"] = stub_overrun
