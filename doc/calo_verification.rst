@@ -323,6 +323,13 @@ unless their description says otherwise. "All five" in the last column means all
        first cycle after it, and a commit aborted by each reset. An event lost to a core reset, no aborted commit
        decided, and each first access decoded in its cycle.
      - default, d142
+   * - ``short_resets``
+     - core resets of exactly one cycle inside the EM frame of an event with 33 EM clusters, on its header and on its
+       last word, then one in each of the 66 cycles of a slot whose towers are arriving. Each relocks at the next
+       orbit marker and traffic follows. Then APB resets of one cycle under traffic with an access in the first cycle
+       after, in a completion cycle, in a decode cycle and in the copy of a commit. Every event in flight at a core
+       reset is lost and irq falls in the cycle after it.
+     - default
    * - ``apb_timing``
      - as the other blocks' ``apb_timing``: transfers three cycles apart, reads of each register class whose value
        changes in their decode or completion cycle, and each reset in a decode cycle, in a completion cycle and just
