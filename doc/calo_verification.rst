@@ -330,6 +330,12 @@ unless their description says otherwise. "All five" in the last column means all
        after, in a completion cycle, in a decode cycle and in the copy of a commit. Every event in flight at a core
        reset is lost and irq falls in the cycle after it.
      - default
+   * - ``commit_unlocked``
+     - a COMMIT accepted after the opening reset while no marker has come yet (the first comes in cycle 4,200). It
+       drains and copies unlocked and applies at the first orbit boundary after the lock, one orbit after the locking
+       cycle, with STATUS, LAST_CRC, LIVE, the applied counter, IRQ_STATUS and the epoch of the frames checked around
+       the copy, the lock and the decision.
+     - default, ``ORBIT_BX`` 3564
    * - ``apb_timing``
      - as the other blocks' ``apb_timing``: transfers three cycles apart, reads of each register class whose value
        changes in their decode or completion cycle, and each reset in a decode cycle, in a completion cycle and just

@@ -14,7 +14,7 @@ import calo_algo as algo  # noqa: E402
 import calo_model as cm  # noqa: E402
 import calo_physics  # noqa: E402
 from block_stim import apb_timing as block_apb_timing  # noqa: E402
-from block_stim import event_id, next_marker, require, require_all_checked  # noqa: E402
+from block_stim import event_id, next_marker, probe, require, require_all_checked  # noqa: E402
 from calo_stim import MAX_ET, Scenario  # noqa: E402
 
 LIVE_SECTOR = cm.LIVE_BASE + 4 * cm.W_SECTOR
@@ -1656,6 +1656,49 @@ def short_resets(sc):
     return check
 
 
+def commit_unlocked(sc):
+    """A COMMIT accepted after the resets and more than 4,000 cycles before the first orbit marker. Its drain and
+    copy run at once, and it applies at the first orbit boundary after the lock, one orbit after the locking cycle.
+    Traffic runs after the lock and around that boundary."""
+    sc.start(timing=4200)
+    sc.write(12, cm.REG_IRQ_MASK, cm.IRQ_APPLIED, exact=True)
+    at = sc.commit(20, field_words(sc, sector_tower=25, jet_thr=40))
+    drain, copy_end, decision = sc.commit_plan(at)
+    require(decision == sc.lock + sc.build.orbit_cycles - 1, "the commit is not decided one orbit after the lock")
+
+    # drain, copy and orbit wait before the lock
+    sc.read(drain + 2, cm.REG_STATUS, exact=True)
+    probe(sc, copy_end, [cm.REG_STATUS, cm.REG_LAST_CRC], 1, reach=4)
+    middle = (copy_end + sc.lock) // 2
+    waiting = sc.read(middle, cm.REG_STATUS, exact=True)
+    sc.read(middle + 3, LIVE_SECTOR, exact=True)
+    probe(sc, sc.lock, [cm.REG_STATUS], 0, reach=4)
+
+    # traffic after the lock and across the boundary
+    first = sc.slot_after(decision + 1)
+    for k in list(range(6)) + list(range(first - 4, first + 6)):
+        sc.send_grid(k, traffic_grid(sc, k), event_id(0x3B00, k))
+    sc.expect_epoch(first - 1, 0)
+    sc.expect_epoch(first, 1)
+
+    # decision, interrupt and its clear
+    probe(sc, decision + 1, [cm.REG_STATUS, LIVE_SECTOR, cm.REG_CNT_APPLIED, cm.REG_IRQ_STATUS], 0, reach=4)
+    sc.read(decision + 10, cm.REG_STATUS)
+    sc.read(decision + 20, cm.REG_LAST_CRC)
+    sc.write(decision + 30, cm.REG_IRQ_STATUS, cm.IRQ_APPLIED)
+    sc.read(decision + 33, cm.REG_IRQ_STATUS)
+    sc.finish()
+
+    def check(model):
+        require(model.decisions == [(decision, True)], "decisions %s, planned one in cycle %d" % (model.decisions,
+                                                                                                  decision))
+        require(waiting.data & 0x1F == 0x1C, "STATUS before the lock reads %s, planned an orbit wait unlocked" %
+                waiting.data)
+        epochs = [e.epoch for e in output(model)]
+        require(0 in epochs and 1 in epochs, "the frames do not show the epoch change")
+    return check
+
+
 def apb_traffic(sc, k):
     case = k % 4
     if case == 0:
@@ -1791,7 +1834,7 @@ for _function in (full_grids, empty, single_electrons, single_jets, pileup, dens
                   ties, core_edges, halo_jet, phi_wrap, eta_edges, event_boundary, shape_limits, thresholds_exact,
                   below_pileup, close_showers, jet_spacing, hoe_fail, saturated_masked, link_errors, silent_link,
                   id_learning, marker_errors, commit_bad_crc, commit_races, resets, apb_timing, register_edges,
-                  short_resets):
+                  short_resets, commit_unlocked):
     scenario(_function)
 for _part in "abcdefgh":
     SCENARIOS["commits_" + _part] = commits
