@@ -68,8 +68,8 @@ if [ $stale -eq 1 ]; then
 fi
 
 # Scenarios of the default build
-mapfile -t tests < <(awk -v size="$n_qpt $n_phi $n_stubs" \
-  '!/^[[:space:]]*(#|$)/ && $2 " " $3 " " $4 == size { print $1 }' "$test_list")
+mapfile -t tests < <(awk -v size="$n_qpt $n_phi $n_stubs" -v orbit="$orbit_bx" \
+  '!/^[[:space:]]*(#|$)/ && $2 " " $3 " " $4 == size && (NF < 5 ? 72 : $5) == orbit { print $1 }' "$test_list")
 [ "${#tests[@]}" -gt 0 ] || fail "no scenario of q${n_qpt}_p${n_phi}_s${n_stubs} in $test_list"
 
 run_test() {
