@@ -92,6 +92,12 @@ and the scoreboard accepts either.
      - each reset alone in mid-traffic and in each commit phase, accesses in the first cycle after release,
        IRQ_STATUS and IRQ_MASK after each reset
      - default, 9 regions
+   * - ``short_resets``
+     - core resets of exactly one cycle at S + 23 inside an output frame, on a frame's first and last words, in a
+       header window and in a commit's copy, each with a read in the reset cycle or the first cycle after and the
+       relock at the next orbit marker, and APB resets of one cycle in mid-traffic with a read in the first cycle
+       after, a write held over the reset, a write decoded again after it, and one in a commit's orbit wait
+     - default, 4 and 9 regions
    * - ``apb_timing``
      - reads and writes three cycles apart (read after write of one register, write after read, the constants), a
        read of STATUS, LIVE, LAST_CRC, IRQ_STATUS and each counter whose value changes in its decode cycle and one

@@ -877,6 +877,118 @@ def resets(sc):
     sc.finish()
 
 
+def short_resets(sc):
+    sc.start()
+    r = sc.rng
+    build = sc.build
+    period = build.orbit_cycles
+    cuts = []
+    releases = []
+    planned = {}
+    sc.write(sc.slot_start(0), m.REG_IRQ_MASK, m.IRQ_LINK)
+
+    def relock(release):
+        start = sc.stim.timing_start
+        return start + -(-(release - start) // period) * period
+
+    def frame_word(after, slots, word):
+        """Cycle of a word of the frame of the slot that starts that many slots after the next relock."""
+        first = build.last_cycle(sc.slot_start(sc.slot_of(relock(after)) + slots)) - (m.FRAME_WORDS - 1)
+        return first + word
+
+    def stray_before(cycle):
+        # A stray word in the last slot whose frame ends well before cycle sets IRQ_STATUS bit 2, so irq goes
+        # into the reset high
+        k = sc.slot_of(cycle - m.DEADLINE - build.out_offset - 10)
+        sc.put(sc.slot_start(k) + 65, 4, 0, sc.random_obj())
+
+    def core_pulse(cycle, word=None, read_in_reset=False):
+        stray_before(cycle)
+        sc.reset(cycle, 1, 0, 1)
+        cuts.append((cycle, word))
+        releases.append(cycle + 1)
+        if read_in_reset:
+            sc.read(cycle - 1, m.REG_STATUS, exact=True)
+            sc.read(cycle + 2, m.REG_STATUS, exact=True)
+        else:
+            sc.read(cycle, m.REG_STATUS, exact=True)
+            sc.read(cycle + 3, m.REG_CNT_EVENTS, exact=True)
+        sc.read(cycle + 20, m.REG_IRQ_STATUS)
+        return cycle + 1
+
+    def apb_pulse(cycle):
+        sc.reset(cycle, 0, 1, 1)
+        sc.shadow = m.default_words(build.n_regions)
+        sc.read(cycle + 20, m.REG_IRQ_MASK)
+        sc.write(cycle + 40, m.REG_IRQ_MASK, m.IRQ_LINK | m.IRQ_APPLIED)
+        return cycle + 1
+
+    # core resets at S + 23 inside a frame, on a frame's first and last words, and in a header window
+    release = core_pulse(sc.slot_start(8) + 23, read_in_reset=True)
+    release = core_pulse(frame_word(release, 4, 0), 0)
+    release = core_pulse(frame_word(release, 4, m.FRAME_WORDS - 1), m.FRAME_WORDS - 1, read_in_reset=True)
+    release = core_pulse(frame_word(release, 4, 37), 37)
+    release = core_pulse(sc.slot_start(sc.slot_of(relock(release)) + 9) + 5)
+
+    # APB resets with a read, a held write and a write decoded twice around them
+    cycle = sc.slot_start(sc.slot_of(release) + 12) + 30
+    sc.shadow_write(cycle - 6, 9, r.randint(0, 30), exact=True)
+    apb_pulse(cycle)
+    sc.read(cycle, m.SHADOW_BASE + 4 * 9, exact=True)
+    cycle += 300
+    sc.write(cycle - 1, m.REG_EXPECTED_CRC, r.getrandbits(32), exact=True)
+    apb_pulse(cycle)
+    sc.read(cycle + 3, m.REG_EXPECTED_CRC, exact=True)
+    cycle += 300
+    value = r.randint(0, 30)
+    sc.shadow_write(cycle - 2, 9, value, exact=True)
+    apb_pulse(cycle)
+    sc.shadow[9] = value
+    sc.read(cycle + 3, m.SHADOW_BASE + 4 * 9, exact=True)
+
+    # a core reset in a commit's copy and an APB reset in a commit's orbit wait
+    at = sc.commit(cycle + 300, [(1, r.randint(100, 900))])
+    drain, copy_end, decision = sc.commit_plan(at)
+    planned[decision] = None
+    release = core_pulse((drain + copy_end) // 2)
+    sc.read(release + 8, m.REG_LAST_CRC)
+    sc.read(release + 12, m.LIVE_BASE + 4)
+    at = sc.commit(sc.slot_start(sc.slot_of(relock(release)) + 3), [(2, r.randint(100, 900))])
+    _, copy_end, decision = sc.commit_plan(at)
+    planned[decision] = None
+    apb_pulse(copy_end + 40)
+    sc.read(copy_end + 50, m.REG_STATUS)
+    sc.read(copy_end + 54, m.REG_LAST_CRC)
+
+    # a commit after all that still applies
+    at = sc.commit(decision + 100, [(3, 777)])
+    done = sc.commit_done(at)
+    planned[done - 1] = True
+    sc.read(done, m.REG_STATUS)
+    sc.read(done + 4, m.LIVE_BASE + 12)
+    sc.read(done + 8, m.REG_IRQ_STATUS)
+    last = sc.slot_of(done) + 8
+
+    steady_traffic(sc, 0, last, sizes=(4, 24), base_id=0x7000)
+    # a link word in the first cycle after every core reset, unless the traffic has one there already
+    for release in releases:
+        if not sc.stim.words.get(release):
+            sc.put(release, 4, 1, m.header_word(4, 0, 0, 0))
+    cycle = sc.read_counters(sc.slot_start(last - 2) + 30)
+    sc.read(cycle, m.REG_IRQ_STATUS)
+    sc.finish()
+
+    def check(model):
+        for cycle, word in cuts:
+            words = [cycle - build.last_cycle(event.start) + m.FRAME_WORDS - 1 for event in model.events]
+            require(any(0 <= seen < m.FRAME_WORDS and word in (None, seen) for seen in words),
+                    "the core reset in %d is not on word %s of a frame" % (cycle, word))
+        decided = dict(model.decisions)
+        for cycle, good in planned.items():
+            require(decided.get(cycle) == good, "the commit planned for %d was %s" % (cycle, decided.get(cycle)))
+    return check
+
+
 def saturation(sc):
     sc.start()
     r = sc.rng
@@ -1602,6 +1714,8 @@ SCENARIOS = {
     "commit_races": (commit_races, 20, "commits close to flips and orbit boundaries, refused accesses while "
                                        "pending, a bad CRC with the pipeline full"),
     "resets": (resets, 21, "core and APB resets alone and in each commit phase, accesses right after release"),
+    "short_resets": (short_resets, 30, "core and APB resets of one cycle inside a frame, on its first and last "
+                                       "words, in a header window and in a commit, accesses right after"),
     "saturation": (saturation, 22, "every object of full events in region 0, lost count and saturated region field"),
     "boundary_scan": (boundary_scan, 24, "isolated particles across phi, wrap and eta boundaries both ways round, "
                                          "each equal to the same particle inside one region"),
