@@ -39,6 +39,10 @@ access that cannot start in its cycle because the one before has not completed. 
 open. A frame whose last output word falls within two cycles of the first cycle of a core reset may appear or not,
 and the scoreboard accepts either.
 
+The test builds use an ``ORBIT_BX`` of 72 unless their line in ``dv/top_tests.txt`` gives another in a fourth
+column. ``commit_unlocked`` runs at the design default of 3564, so that its commit waits out a whole orbit of the
+shipped design after the lock.
+
 .. list-table:: Scenarios of ``dv/model/gen.py``
    :header-rows: 1
 
@@ -82,6 +86,12 @@ and the scoreboard accepts either.
        CRC with six events in flight, each interrupt bit set, read, masked and unmasked on ``irq`` and cleared, and
        clears of the link, applied and rejected bits in the cycle that sets them and in the cycle after
      - default
+   * - ``commit_unlocked``
+     - a COMMIT accepted after both resets and over 4,000 cycles before the first orbit marker, with only bunch
+       crossing markers running, its phases, LAST_CRC and refused accesses while the timing is unlocked, and its
+       apply at the first orbit boundary after the lock, with LIVE, STATUS, IRQ_STATUS, ``irq`` and the epoch in the
+       frames around that boundary
+     - default at ``ORBIT_BX`` 3564
    * - ``register_edges``
      - copies ending at S - 2, S - 1 and S of an orbit boundary, good and bad, a drain after a flip, reads of STATUS,
        LIVE, LAST_CRC, IRQ_STATUS and the counters around two locks, two learns, counter and CNT_TIMING increments,

@@ -989,6 +989,59 @@ def short_resets(sc):
     return check
 
 
+def commit_unlocked(sc):
+    # bx markers alone until the orbit marker that locks
+    quiet = 4100
+    sc.start(timing=quiet)
+    for cycle in range(quiet - m.BX_CYCLES * ((quiet - 20) // m.BX_CYCLES), quiet, m.BX_CYCLES):
+        sc.stim.marker_override(cycle, 1, 0)
+    r = sc.rng
+    build = sc.build
+    changes = random_config_change(sc) + [(1, r.randint(100, 900))]
+    index = changes[-1][0]
+    sc.write(10, m.REG_IRQ_MASK, m.IRQ_APPLIED, exact=True)
+
+    old = list(sc.shadow)
+    at = sc.commit(30, changes)
+    drain, copy_end, decision = sc.commit_plan(at)
+    boundary = decision + 1
+    require(boundary == quiet + build.orbit_cycles, "the commit in %d waits for %d" % (at, boundary))
+
+    # pending and unlocked: refused accesses, phases, LAST_CRC and the live bank
+    sc.read(at + 3, m.REG_STATUS, exact=True)
+    sc.read(drain + 100, m.REG_STATUS)
+    sc.read(copy_end - 2, m.REG_LAST_CRC, exact=True)
+    sc.read(copy_end + 1, m.REG_LAST_CRC, exact=True)
+    sc.read(copy_end + 20, m.REG_STATUS)
+    sc.write(copy_end + 40, m.REG_CTRL, 1)
+    sc.write(copy_end + 44, m.SHADOW_BASE + 4 * index, 5)
+    sc.read(copy_end + 48, m.SHADOW_BASE + 4 * index)
+    sc.read(copy_end + 52, m.LIVE_BASE + 4 * index)
+    sc.read(quiet - 30, m.REG_STATUS)
+    sc.read(quiet + 30, m.REG_STATUS)
+
+    # traffic after the lock and around the boundary, where the epoch steps
+    first = sc.slot_of(boundary)
+    steady_traffic(sc, 0, 6, base_id=0x2100)
+    steady_traffic(sc, first - 5, first + 5, base_id=0x2100)
+    sc.expect_config(first - 1, old)
+    sc.expect_config(first, sc.shadow)
+
+    sc.read(boundary - 2, m.LIVE_BASE + 4 * index, exact=True)
+    sc.read(boundary + 1, m.LIVE_BASE + 4 * index, exact=True)
+    sc.read(boundary + 4, m.REG_STATUS, exact=True)
+    sc.read(boundary + 8, m.REG_IRQ_STATUS)
+    sc.read(boundary + 12, m.REG_CNT_APPLIED)
+    sc.write(boundary + 40, m.REG_IRQ_STATUS, m.IRQ_APPLIED, strb=0x1)
+    cycle = sc.read_counters(sc.slot_start(first + 3) + 20)
+    sc.read(cycle, m.REG_IRQ_STATUS)
+    sc.finish()
+
+    def check(model):
+        require(model.decisions == [(decision, True)], "decisions %s, planned one in %d" % (model.decisions, decision))
+    return check
+
+
 def saturation(sc):
     sc.start()
     r = sc.rng
@@ -1716,6 +1769,8 @@ SCENARIOS = {
     "resets": (resets, 21, "core and APB resets alone and in each commit phase, accesses right after release"),
     "short_resets": (short_resets, 30, "core and APB resets of one cycle inside a frame, on its first and last "
                                        "words, in a header window and in a commit, accesses right after"),
+    "commit_unlocked": (commit_unlocked, 31, "a COMMIT accepted before the first orbit marker, applied at the first "
+                                             "orbit boundary after the lock"),
     "saturation": (saturation, 22, "every object of full events in region 0, lost count and saturated region field"),
     "boundary_scan": (boundary_scan, 24, "isolated particles across phi, wrap and eta boundaries both ways round, "
                                          "each equal to the same particle inside one region"),
