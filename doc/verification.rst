@@ -39,6 +39,10 @@ access that cannot start in its cycle because the one before has not completed. 
 open. A frame whose last output word falls within two cycles of the first cycle of a core reset may appear or not,
 and the scoreboard accepts either.
 
+The test builds use an ``ORBIT_BX`` of 72 unless their line in ``dv/top_tests.txt`` gives another in a fourth
+column. ``commit_unlocked`` runs at the design default of 3564, so that its commit waits out a whole orbit of the
+shipped design after the lock.
+
 .. list-table:: Scenarios of ``dv/model/gen.py``
    :header-rows: 1
 
@@ -82,6 +86,12 @@ and the scoreboard accepts either.
        CRC with six events in flight, each interrupt bit set, read, masked and unmasked on ``irq`` and cleared, and
        clears of the link, applied and rejected bits in the cycle that sets them and in the cycle after
      - default
+   * - ``commit_unlocked``
+     - a COMMIT accepted after both resets and over 4,000 cycles before the first orbit marker, with only bunch
+       crossing markers running, its phases, LAST_CRC and refused accesses while the timing is unlocked, and its
+       apply at the first orbit boundary after the lock, with LIVE, STATUS, IRQ_STATUS, ``irq`` and the epoch in the
+       frames around that boundary
+     - default at ``ORBIT_BX`` 3564
    * - ``register_edges``
      - copies ending at S - 2, S - 1 and S of an orbit boundary, good and bad, a drain after a flip, reads of STATUS,
        LIVE, LAST_CRC, IRQ_STATUS and the counters around two locks, two learns, counter and CNT_TIMING increments,
@@ -92,6 +102,12 @@ and the scoreboard accepts either.
      - each reset alone in mid-traffic and in each commit phase, accesses in the first cycle after release,
        IRQ_STATUS and IRQ_MASK after each reset
      - default, 9 regions
+   * - ``short_resets``
+     - core resets of exactly one cycle at S + 23 inside an output frame, on a frame's first and last words, in a
+       header window and in a commit's copy, each with a read in the reset cycle or the first cycle after and the
+       relock at the next orbit marker, and APB resets of one cycle in mid-traffic with a read in the first cycle
+       after, a write held over the reset, a write decoded again after it, and one in a commit's orbit wait
+     - default, 4 and 9 regions
    * - ``apb_timing``
      - reads and writes three cycles apart (read after write of one register, write after read, the constants), a
        read of STATUS, LIVE, LAST_CRC, IRQ_STATUS and each counter whose value changes in its decode cycle and one
