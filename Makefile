@@ -63,7 +63,7 @@ test:
 # fails. The baselines run in the test build folder, whose builds they share.
 mutants:
 	status=0; \
-	MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants || status=1; \
+	MUTANT_PROVED=mutants/proved.txt MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants || status=1; \
 	MUTANT_TABLE=mutants/tf_table.csv MUTANT_WAIVERS=mutants/tf_waivers.csv MUTANT_PROVED=mutants/tf_proved.txt \
 	  MUTANT_BASE_BUILD=$(BUILD) scripts/run_mutants.sh $(BUILD)/mutants_tf || status=1; \
 	MUTANT_TABLE=mutants/calo_table.csv MUTANT_WAIVERS=mutants/calo_waivers.csv MUTANT_PROVED=mutants/calo_proved.txt \
