@@ -274,13 +274,9 @@ kill counts only where the unmutated design passes the same test. A survivor get
 equivalence, or a line in ``dv/known_issues.txt``, and at most two survivors may be waived in ``mutants/waivers.csv``
 with a written argument.
 
-The table holds 30 rows. After the region-boundary change and the flop rewrite of the lane buffers, the eight rows
-whose source line had only moved (M03, M06, M12, M15, M21, M24, M29, M30) were pointed at the line's new number, the
-six rows whose line is gone (M04, M09, M10, M14, M18, M20) were removed, and the draw script added M33 to M38. M37
-did not build and was removed, and the script drew M39 in its place. The last full run left M39 as a survivor. It
-was killed in a run of its own after ``a_header_ok_running`` was added, and the results below count it so. When the
-APB register file took its wait state, M06 and M21 were pointed at their lines' new numbers, M12 (the old
-combinational ``pready``) was removed because its line is gone, and the script drew M40 in its place.
+The table holds 44 rows over the six units of Dahlia-PF, 21 of them in control logic. M52 and M59 plant the same
+faults on the same lines as M06 and M21, and all four are killed. The last full run of the table gave the following
+results.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -288,21 +284,52 @@ combinational ``pready``) was removed because its line is gone, and the script d
    * - Result
      - Rows
    * - killed
-     - 28
+     - 40
    * - survived, waived
      - 2 (M02, M22)
    * - survived, listed as known issues
      - 0
    * - proved equivalent
-     - 0
+     - 2 (M56, M57)
    * - no build
      - 0
 
-M32 sets the header-seen flag of a link receiver at reset. The flag is cleared as the timing unit runs through its
-first slot after locking, before any header is examined, so the fault never reaches the ports. It is killed by
-``a_header_seen_running`` in ``dpf_event_builder_chk``, which asserts that a receiver holds a seen header only while
-slots run, and fires in the first cycle after reset. M36 and M39 set the header-taken and header-ok flags of a link
-receiver at reset, and are killed in the same way by ``a_header_taken_seen`` and ``a_header_ok_running``.
+Several faults never reach the ports of the block and are killed by a bound checker. M32 sets the header-seen flag
+of a link receiver at reset, and M60 sets it in every cycle of a window, header or not. ``a_header_seen_running`` in
+``dpf_link_rx_chk`` asserts that a receiver holds a seen header only while slots run, so it fires in the first
+cycles after reset for both. M36 and M39 set the header-taken and header-ok flags at reset and are killed in the same
+way by ``a_header_taken_seen`` and ``a_header_ok_running``. M47 inverts the vote-count test of the event ID
+relearning, so a relearn is raised outside the decision cycle and ``a_relearn_when_learned`` fires. M53 pops link
+FIFO heads of the wrong event parity, which ``a_head_in_order`` catches (both in ``dpf_event_builder_chk``).
+
+The two proved rows are run by ``make formal`` as eqy jobs, listed in ``mutants/proved.txt``:
+
+.. list-table:: Mutant proofs
+   :header-rows: 1
+
+   * - Row
+     - Job
+     - Model
+     - Strategy
+     - Time
+   * - M56, default of ``trk_em_home`` in ``dpf_linker_resolve``
+     - ``dpf_mutant_M56``
+     - default size, every flop powers up at zero, the EM flags left unmatched, 53 partitions
+     - abc pdr
+     - 56 s
+   * - M57, latency check in ``dpf_puppi_lane``
+     - ``dpf_mutant_M57``
+     - ``N_TRK`` 2, ``N_HAD`` 2, ``N_EM`` 1, ``N_MU`` 1, 631 partitions
+     - SAT, abc pdr for the distance cuts and the weight stage
+     - 175 s
+
+Times are processor time on the shared build machine, with one partition at a time. M56 sets a flag that is read
+only when ``trk_em_won`` is set, and the loop that sets ``trk_em_won`` writes the flag in the same clock. M57 changes
+a check whose left side is 24 or 26 at every legal ``N_TRK`` and 18 at the reduced size, against 34, so the check is
+generated in neither version and both elaborate to the same netlist. The lane is proved at the reduced size because
+eqy splits it into about 5,500 one-bit partitions already at 4 tracks. Each job fails when a killed row of the same
+module is planted instead (M38 in the M56 job, M50 in the M57 job). The waivers of M02 and M22 give their arguments
+in ``mutants/waivers.csv``.
 
 Gate-level checks
 -----------------

@@ -7,6 +7,43 @@ from the script's fixed operator list. `scripts/run_mutants.sh` applies each row
 builds it, runs the row's test, and records the outcome in the result column of its own copy of the table. A row is
 removed only when its mutant does not build or its line is gone, and later draws only add rows.
 
+## Dahlia-PF table
+
+`table.csv` holds 44 rows for Dahlia-PF (21 in control logic, 23 in data), each naming a top-level scenario
+(`top:SCENARIO`, run with `dv/run_top.sh 6 24`) or a unit bench (`unit:linker`, `unit:puppi`, `unit:sorter`,
+`unit:commit`). `make mutants` runs it with `MUTANT_PROVED=mutants/proved.txt` and the waivers of `waivers.csv`. An ID
+is never given to a second fault, so the IDs have gaps. M52 and M59 plant the same faults on the same lines as M06 and
+M21, because two draws picked those lines, and all four are killed. The last full run killed 40 rows and left four
+survivors:
+
+| Row | Line | Result |
+| --- | --- | --- |
+| M02 | reset value of `first_q` in `dpf_region_route`, whose counters load zero either way | waived |
+| M22 | reset value of `frame_parity_q` in `dpf_link_rx`, never stored above the receiver | waived |
+| M56 | default of `trk_em_home` in `dpf_linker_resolve`, overwritten in every clock where it is read | proved equivalent by eqy |
+| M57 | latency check in `dpf_puppi_lane`, not generated either way | proved equivalent by eqy at a reduced size |
+
+M56 is proved by `formal/dpf_mutant_M56.eqy` on `dpf_linker_resolve` at its default size. The row sets the home flag
+of every track that no EM cluster won, but `trk_em_home` is read only together with `trk_em_won`, and both are written
+by the same loop in the same clock, so a set `trk_em_won` always comes with the cluster's own home flag. The two flags
+have no reset, so both copies power up with every flop at zero, and the two flag sets are left unmatched so that
+each partition that reads them holds both copies of both. The job merges the bits of each signal into one partition
+(53 in all) and proves every partition with the `abc pdr` engine. It takes about 56 s of processor time. Planting the
+killed row M38 instead makes it fail on the partitions of `decide_next` and `had_select`.
+
+M57 is proved by `formal/dpf_mutant_M57.eqy` on `dpf_puppi_lane` at a reduced size of 2 tracks, 2 hadronic
+clusters, 1 EM cluster and 1 muon. The row turns `>` into `>=` in an elaboration-time check of the pipeline length.
+The left side is 24 or 26 at every legal `N_TRK` (16 to 32) and 18 at the reduced size, against 34, so neither
+version generates the check and both elaborate to the same netlist. With eqy's default partitioning the lane splits
+into about 5,500 one-bit partitions even at 4 tracks, so the job merges the bits of each signal as for M56. The delay
+lines and the scan counter are left in one-bit partitions, because merged they hold their own stages in gold and
+gate and `abc pdr` does not settle them within minutes. The 631 partitions go to SAT, except the distance cuts and
+the weight stage, which go to `abc pdr`. The job takes about 175 s of processor time. Planting the killed row M50
+instead makes it fail on the partition of `charged_count`.
+
+M02 and M22 are waived in `waivers.csv` with the argument from the RTL. `proved.txt` lists the proved rows with
+the job of each, and `make formal` runs both jobs.
+
 ## Track finder table
 
 `tf_table.csv` holds 30 rows of the same kind for the track finder and fitter, each naming a top-level scenario
