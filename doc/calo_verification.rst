@@ -353,7 +353,8 @@ Builds
 ``dv/calo/run_calo.sh N_ETA N_CORE N_JETS OUT_DELAY [SCENARIO...]`` makes one Verilator build per size and runs the
 scenarios against it. ``dv/calo/calo_tests.txt`` lists the scenarios per build, and ``make test`` runs them in the same
 job pool as the other blocks' tests, each build once with its scenarios as soon as it is built. Test builds use
-``ORBIT_BX`` 72.
+``ORBIT_BX`` 72, apart from the default build of ``commit_unlocked``, which runs at the design's 3564 (the optional
+last column of the list).
 
 .. list-table::
    :header-rows: 1
@@ -361,7 +362,7 @@ job pool as the other blocks' tests, each build once with its scenarios as soon 
    * - Build (N_ETA, N_CORE, N_JETS, OUT_DELAY)
      - Scenarios
    * - 32, 8, 12, 199 (default)
-     - all 37
+     - all 38 at ``ORBIT_BX`` 72, and ``commit_unlocked`` at 3564
    * - 16, 8, 12, 199 and 32, 4, 12, 199 and 32, 8, 4, 199
      - ``full_grids``, ``dense_clusters``, ``dense_jets``, ``eta_edges``, ``phi_wrap`` and ``pileup``
    * - 32, 8, 12, 142 (d142)

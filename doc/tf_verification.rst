@@ -147,7 +147,8 @@ Dahlia-PF's tests, each build once with its scenarios as soon as it is built.
    * - 16, 32, 16
      - the above with full_tracks and link_errors
 
-Test builds use ``ORBIT_BX`` 72.
+Test builds use ``ORBIT_BX`` 72, apart from the default build of ``commit_unlocked``, which runs at the design's 3564
+(the optional last column of ``dv/tf/tf_tests.txt``).
 
 Chain test
 ----------
@@ -398,23 +399,23 @@ fill terms and the fit lane are bound into every instance and count once.
    * - ``c_core_reset_in_traffic``, ``c_apb_reset_in_traffic``
      - ``rst_core`` alone or ``rst_apb`` alone while events are in flight
 
-.. list-table:: Measured coverage of the default build over 30 scenarios (``make coverage``)
+.. list-table:: Measured coverage of the default build over 31 scenarios (``make coverage``)
    :header-rows: 1
 
    * - Measure
      - Hit
      - Result
    * - lines
-     - 290 of 290
+     - 289 of 289
      - 100.0 %
    * - branches
      - 372 of 382
      - 97.4 %
    * - lines and branches
-     - 662 of 672
+     - 661 of 671
      - 98.5 %
    * - own units, lines and branches
-     - 422 of 431
+     - 421 of 430
      - 97.9 %
    * - shared units, lines and branches
      - 240 of 241

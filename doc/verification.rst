@@ -168,28 +168,28 @@ Coverage
 The target is 90 % of lines and branches together, and every cover point must be hit. Lines that cannot be reached
 in simulation are listed with their reason in ``dv/coverage/exclusions.txt``.
 
-.. list-table:: Measured coverage of the default build over 17 scenarios
+.. list-table:: Measured coverage of the default build over 21 scenarios
    :header-rows: 1
 
    * - Measure
      - Hit
      - Result
    * - lines
-     - 424 of 424
+     - 427 of 427
      - 100.0 %
    * - branches
-     - 474 of 478
+     - 486 of 490
      - 99.2 %
    * - lines and branches
-     - 898 of 902
+     - 913 of 917
      - 99.6 %
    * - cover points
      - 20 of 20
      - all hit
 
 The branches left are the out-of-range arm of the counter read in ``dpf_apb_regs``, which the address decode never
-lets through, a copy that ends in the cycle before an orbit boundary in ``dpf_commit_engine``, which the commit engine
-proof covers but no scenario reaches, and two arms of ``cone_of`` in ``dpf_linker_lane``, which is called with
+lets through, the saturated arm of a region's trailer count in ``dpf_sorter``, which only the nine-region
+``saturation`` scenario reaches, and two arms of ``cone_of`` in ``dpf_linker_lane``, which is called with
 constant slots.
 
 Formal proofs
