@@ -162,7 +162,9 @@ missing.
 `JOBS` sets how many jobs run at once (all cores by default). `make test` runs one job pool in which each top-level
 testbench is built once per build and runs its scenarios from `dv/top_tests.txt` as soon as it is built, beside the
 unit benches, and the track finder's builds from `dv/tf/tf_tests.txt` and the calorimeter trigger's from
-`dv/calo/calo_tests.txt` run in the same pool. Logs go to `build/results/`. Single cases run by hand, for example
+`dv/calo/calo_tests.txt` run in the same pool. A list line may end with the `ORBIT_BX` of its build; without it the
+build takes the test orbit of 72 bunch crossings, and the `commit_unlocked` scenarios, whose COMMIT waits for the
+first orbit marker, run at the design's 3564. Logs go to `build/results/`. Single cases run by hand, for example
 `dv/run_top.sh 6 24 commits`, `dv/unit/run_unit.sh sorter 9 32`, `dv/tf/run_tf.sh 16 32 64 dense_jets`,
 `dv/tf/unit/front/run.sh build 16 32 64`, `dv/calo/run_calo.sh 32 8 12 199 dense_clusters` (N_ETA, N_CORE, N_JETS,
 OUT_DELAY) or `dv/calo/chain/run_chain.sh particles`.
@@ -179,7 +181,7 @@ only and use `-O0`, as do netlist builds. `SIM_OPT` sets the level by hand, for 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build of the three blocks |
-| `make test` | register header checks, model self-tests, weight accuracy, unit testbenches, top-level tests over the build matrix; for the track finder its model self-tests, fit accuracy and efficiency, unit benches, top-level tests over six builds and the chain test with Dahlia-PF; for the calorimeter trigger its model self-tests with the ring self-test, sums accuracy and efficiencies, top-level tests over five builds, the chain test of the three blocks and the particle test |
+| `make test` | register header checks, model self-tests, weight accuracy, unit testbenches, top-level tests over the build matrix; for the track finder its model self-tests, fit accuracy and efficiency, unit benches, top-level tests over seven builds and the chain test with Dahlia-PF; for the calorimeter trigger its model self-tests with the ring self-test, sums accuracy and efficiencies, top-level tests over six builds, the chain test of the three blocks and the particle test |
 | `make elab` | Yosys elaboration of the default build of the three blocks, fails on a latch, combinational loop, undriven or multiply driven net |
 | `make unit`, `make top` | unit testbenches or top-level tests only |
 | `make regs`, `make model-test`, `make weight` | register header checks of the three blocks, Dahlia-PF's reference model self-tests, weight accuracy against the NumPy float model |
@@ -212,12 +214,12 @@ says otherwise.
 | neutral weights within 1/64 of the NumPy float model | 99% | 99.88% of 22,479 neutrals (99.72% of the 9,978 with charged neighbours in the cone), worst error 0.0275 | `make weight` |
 | object balance | exact on every event | exact on every frame of every scenario, and checked by object identity in the model | `make test` |
 | boundary particles | output as inside one region | five particle kinds across every phi boundary, the phi wrap and an eta boundary, both ways round, on 8 builds | `make test` (`boundary_scan`) |
-| top-level tests | all pass | 74 of 74 over 8 builds (4 to 9 regions, 16 to 32 tracks), with `irq` checked in every cycle (835,875 cycles) and every APB read exactly, and 8 of 8 unit testbench runs; the ranking network and merge alone pass at the default and reduced sizes (2,044 and 2,035 rankings, 2,601 and 2,688 merges checked with seed 1) | `make test` (`sort_rank_*`, `sort_merge_*`) |
+| top-level tests | all pass | 78 of 78 over 9 builds (4 to 9 regions and 16 to 32 tracks at `ORBIT_BX` 72, and the default at 3564 for `commit_unlocked`), with `irq` checked in every cycle (906,256 cycles) and every APB read exactly, one-cycle core and APB resets inside and at the edges of frames (`short_resets`) and a COMMIT accepted before the timing lock (`commit_unlocked`), and 8 of 8 unit testbench runs; the ranking network and merge alone pass at the default and reduced sizes (2,044 and 2,035 rankings, 2,601 and 2,688 merges checked with seed 1) | `make test` (`sort_rank_*`, `sort_merge_*`) |
 | lint | clean | Verilator `-Wall` and slang clean on 8 builds | `make lint` |
 | line and branch coverage | 90% | 99.6% (lines and branches 913 of 917), 20 of 20 cover points hit, including halo clusters and muons, home-first eviction and the boundary count | `make coverage` |
-| formal proofs | every job proved | 12 of 12 jobs pass, Dahlia-PF's 5 and the track finder's 7 (see its table). Dahlia-PF's: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run | `make formal` |
-| planted test bugs | every mutant killed or proved equivalent | 28 killed, 2 survived and waived (M02, M22), none listed, none proved, of 30. M12 left the table when the APB register file took its wait state and its line went, and M40 was drawn in its place (killed by the commit unit bench) | `make mutants` |
-| CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | the three blocks together, on a clean clone with an empty HOME. Final RTL and tests, eight cores with `JOBS=2` while layouts took the rest of the machine (a detailed route on six threads and earlier flow steps on two or three): lint 119 s, lint, test and elab 41.4 min (2,484 s), all checks 63.0 min (3,781 s), 7 of 7 passed (16 of 16 formal jobs), build folder 2.9 GB. An earlier tree without the sorter stage benches, eight cores with `JOBS=4` beside one layout and a gate-level run: lint, test and elab 12.8 min (770 s), all checks 24.1 min (1,443 s). Two cores (`taskset -c 0,1`, `JOBS=2`, the other six cores running a second `.ci/run`, a layout and a gate-level run), on the tree before the last four calorimeter mutant proofs and waivers: lint 162 s, lint, test and elab 37.7 min (2,262 s), all checks 55.0 min (3,300 s); in that run and its eight-core twin `make mutants` failed only on the calorimeter rows that the later proofs and waivers cover. Not measured on eight idle cores | `.ci/run` |
+| formal proofs | every job proved | 18 of 18 jobs pass, Dahlia-PF's 7, the track finder's 7 (see its table) and the calorimeter trigger's 4 mutant proofs. Dahlia-PF's: deskew FIFO and region sorter (abc pdr), commit engine with its commit bound and bank-write property from an unlocked start (k-induction depth 3), sector merge network (k-induction depth 4, reduced package of 8 list and 3 incoming entries) and its cover run, and the eqy proofs of mutants M56 and M57 | `make formal` |
+| planted test bugs | every mutant killed or proved equivalent | 40 of 44 killed, 2 proved equivalent by eqy (M56 on the linker's resolve stage at its default size, M57 on the pile-up lane at `N_TRK` 2, `N_HAD` 2, `N_EM` 1, `N_MU` 1, both run by `make formal`), 2 waived with their reasons (M02, M22), none listed | `make mutants` |
+| CI run time | 10 min for lint, test and elab, 30 min in all, on eight cores; 90 min in all on two | the three blocks together, on a clean clone of the final RTL and tests with an empty HOME. Eight cores (`JOBS` 8) with no other run on the machine: lint 32 s, lint, test and elab 12.5 min (747 s), all checks 20.1 min (1,204 s), 7 of 7 passed (18 of 18 formal jobs), build folder 3.4 GB. Two cores (`taskset -c 0,1`, `JOBS=2`, the other six cores idle): lint 114 s, lint, test and elab 30.8 min (1,849 s), all checks 52.7 min (3,161 s), 7 of 7 passed | `.ci/run` |
 | synthesis at 440 MHz | no negative slack at the slow corner | full default build, RTL equivalent to the current (see the known issues): 1,514,551 cells, 180,423 flops, 196,200 um^2, worst setup slack 466.0 ps at WC before placement (linker lane into a distance unit), no failing endpoint. The APB read path now ends at the response flops, `paddr` to `prdata` flop 787.5 ps (it was the worst path, 46.6 ps to the `prdata` port, before the wait state). Units alone: APB register file 42,418 cells, 309.3 ps (`paddr` to the `prdata` flops 905.7 ps); commit engine 76,589, sector merge 112,161, linker lane 214,883, ranking 258,264 and pile-up lane 322,827 cells, all met in the earlier round | `make synth`, `make synth UNIT=...` |
 | gate-level checks | netlist passes one top-level test, and leaves reset with every control output known from X | on the `make synth` netlist of the full-design synthesis above: `full_occupancy` passes with every cell replaced by its Liberty function (57 frames matched the model, 66 cycles apart, latency 245 cycles from the deadline on every event, `irq` right in all 4,170 cycles checked), in 4,903 s with the unit libraries built one or two at a time for memory; reset from X in Icarus with the platform's cell models: every control output (`out_valid`, `out_first`, `out_last`, `pready`, `pslverr`, `irq`) known in each of 400 cycles after an 8-cycle reset, in 745 s (`GL_CHECKS=test` and `GL_CHECKS=reset` run apart) | `make gl` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | twenty units pass at WC and BC with no DRC and no unrouted net: the CRC (451 cells), deskew FIFO (6,299), region sorter (13,873), region route (15,480), vertex (28,021), output formatter (28,971), event builder (33,292), timing unit (344) and link receiver (345), four units repeated inside the lanes, the linker's distance unit (793) and the pile-up term (2,411), sum (10,183) and weight (9,430) units, and at reduced sizes the commit engine and APB register file at 16 words (8,488 and 3,885), the linker's resolve stage with 8 tracks (41,326), the sector merge of a list of 16 with 8 (22,832), the ranking network of 14 candidates to 8 (30,941), and the linker lane (42,907) and pile-up lane (45,658) with 4 tracks, 4 hadronic and 2 EM clusters and 1 muon; worst setup slack 22.6 ps (region sorter) and worst hold slack 19.0 ps (pile-up weight), both at WC. The full-size APB register file (-1.7 ps of setup slack after global route, flow estimate) has no finished layout after two attempts and is listed (see known issues) | `make pnr` |
@@ -235,17 +237,17 @@ event status, every APB read and the `irq` level in every cycle with the referen
 | --- | --- | --- | --- |
 | event rate at full occupancy | one event per 66 cycles with 64 stubs on every link | 24 back-to-back events of 64 stubs on all six links (`full_occupancy`), and 37 back-to-back events with 64 kept tracks per lane, 2,819 tracks (`full_tracks`) | `make test` |
 | output header cycle | S + 199 for every event, also across commits | S + 199 on every event of every scenario, on all six builds | `make test` |
-| latency from the last input word to the last output word | at most 300 cycles | at most 206 cycles (at least 135) over 4,183 events of all top-level scenarios | `make test` |
+| latency from the last input word to the last output word | at most 300 cycles | 120 to 206 cycles over 4,669 events of all top-level scenarios on the seven builds | `make test` |
 | fit accuracy against the NumPy float fit (the same least-squares fit in double precision with exact weights for the nominal radii, on the same stubs and hit pattern, each field rounded to the nearest output count) | 99% of output tracks with pT within the larger of 1% and one count, eta, phi and z0 within one count | 100% of 3,806 tracks from 600 generated events with hard tracks, pile-up and noise; the worst track is one count off in a field | `make test` (`tf_accuracy`) |
 | efficiency for single tracks (pT above 3 GeV, \|z0\| below 150 mm, six layers, software default configuration) | at least 95% | 99.0% of 10,000 tracks (the misses were fits that left their cell and were dropped as duplicates) | `make test` (`tf_accuracy`) |
 | single tracks output twice | at most 5% | 0.05% of the same 10,000 tracks | `make test` (`tf_accuracy`) |
 | events mixing two configurations | zero across 200 random commits | zero: 2,432 events in eight runs of 25 commits, each commit changing `sector_phi` and `chi2_cut` and about one in ten with a bad CRC, every event equal to the model of its own epoch | `make test` (`commits_a` to `commits_h`) |
 | candidate balance | exact on every event | exact on every event status of every scenario, against the model and summed by the testbench, and asserted in the design | `make test` |
 | chain with Dahlia-PF | Dahlia-PF takes every track frame with no link flag and counts every track | 48 Dahlia-PF frames with 1,067 tracks, up to 64 on each link, every frame equal to Dahlia-PF's model of the track finder's predicted frames, no flag, balance exact | `make test` (`tf_chain`) |
-| top-level and unit tests | all pass | 59 scenarios over six builds (`N_QPT` 8 and 32, `N_PHI` 16 and 64, `N_STUBS` 16 beside the default), the chain test, unit benches of the front (15,486 checks at the default build) and of the fit lane (2,205 checks) at two builds each, model self-tests and accuracy: 72 jobs, `irq` checked in every cycle (329,486 cycles), latency from the last input word 120 to 206 cycles over 4,652 events. Rerun after the read buffer select moved into the Hough columns: 72 of 72 jobs pass (`scripts/run_tests.sh build tf`) | `make test` |
+| top-level and unit tests | all pass | 61 scenarios over seven builds (`N_QPT` 8 and 32, `N_PHI` 16 and 64, `N_STUBS` 16 beside the default, and the default at `ORBIT_BX` 3564 for `commit_unlocked`), the chain test, unit benches of the front (15,486 checks at the default build) and of the fit lane (2,205 checks) at two builds each, model self-tests and accuracy: 75 jobs with the builds, `irq` checked in every cycle (455,793 cycles), one-cycle core and APB resets inside and at the edges of frames (`short_resets`) | `make test` |
 | lint | clean | Verilator `-Wall` and slang clean on six builds | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | passes for `dpf_tf_top` at the default build | `make elab` |
-| line and branch coverage | 90% | 98.5% of `rtl/dpf_tf.f` (lines 290 of 290, branches 372 of 382; the track finder's own units 97.9%, the shared units 99.6%), 27 of 27 cover points hit, with two exclusions | `make coverage` |
+| line and branch coverage | 90% | 98.5% of `rtl/dpf_tf.f` (lines 289 of 289, branches 372 of 382; the track finder's own units 97.9%, the shared units 99.6%), 27 of 27 cover points hit, with two exclusions | `make coverage` |
 | formal proofs | every job proved | 7 of 7 jobs pass: readout walk of each lane (k-induction depth 3, 4 columns of 32 rows), candidate count (depth 7), Hough buffer lifetime over the whole front at `N_QPT` 8, `N_PHI` 16, `N_STUBS` 16 (depth 3), output FIFO order, single read and peak at full size (depth 3), the M08 mutant miter (depth 3) and the eqy proof of M29 | `make formal` |
 | planted test bugs | every mutant killed or proved equivalent | 26 of 30 killed, 2 proved equivalent (M08 by a SymbiYosys miter of the readout with k-induction depth 3, M29 by eqy on the formatter, both run by `make formal`), 2 waived with their reasons (M07, M28) | `make mutants` |
 | synthesis at 440 MHz | no negative slack at the slow corner | whole block, on the RTL from before the solve stage's split (see the known issues): 1,585,472 cells, 208,740 flops, 208,668 um^2, no failing endpoint at WC before placement, worst setup slack 589.4 ps (live banks into fit lane 0's residual stage), `paddr` to the `prdata` flops 725.0 ps, the 16 read buffer selects separate flops (see the known issues). Every unit alone, before placement, no failing endpoint: fit lane 182,002 cells (16,262 flops), worst setup slack 149.1 ps; stub store 348,184 cells (44,688 flops), 1,032.0 ps; configuration with the registered read path 236,574 cells (29,442 flops), 586.5 ps (`paddr` to the `prdata` flops 787.1 ps); Hough column 33,262 cells (5,537 flops), 664.1 ps; readout lane 11,430 cells (526 flops), 1,074.0 ps; Hough edge unit 5,815 cells, 175.7 ps; status unit 2,513 cells (601 flops), 1,330.3 ps; candidate counter 2,103 cells, 1,218.1 ps; output lane 682 cells (139 flops and the 128 x 64 register file), 1,314.7 ps | `make synth UNIT=tf_top`, `make synth UNIT=tf_fit_lane` and likewise `tf_stub_store`, `tf_config`, `tf_hough_column`, `tf_readout`, `tf_hough_stub`, `tf_status`, `tf_hough_count`, `tf_output` |
@@ -261,9 +263,9 @@ every event status, every APB read and the `irq` level in every cycle with the r
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | event rate at full occupancy | one event per 66 cycles with full grids on all four links | 27 back-to-back events of 64 words on every link (`full_grids`), every header at its slot's S + 199; 33 back-to-back events with 33 EM and 33 hadronic clusters (`dense_clusters`) and 33 with 14 jets and 2 truncated (`dense_jets`) | `make test` |
-| output header cycle | S + `OUT_DELAY` on all three links for every event, also across commits | S + `OUT_DELAY` on every event of every scenario, on all five builds (`OUT_DELAY` 199 and 142) | `make test` |
-| latency from the last input word to the last output word | at most 300 cycles | 80 to 196 cycles over 4,283 events of all top-level scenarios | `make test` |
-| every output word and event status equal to the fixed-point model, balance exact | every event | 4,967 of 4,967 events over 64 scenario runs on five builds and the two chain tests, 55,892 output words, `irq` right in all 361,226 cycles, balance checked on every event status | `make test` |
+| output header cycle | S + `OUT_DELAY` on all three links for every event, also across commits | S + `OUT_DELAY` on every event of every scenario, on all six builds (`OUT_DELAY` 199 and 142) | `make test` |
+| latency from the last input word to the last output word | at most 300 cycles | 80 to 196 cycles over 4,517 events of all top-level scenarios | `make test` |
+| every output word and event status equal to the fixed-point model, balance exact | every event | 5,634 of 5,634 events over 66 scenario runs on six builds (the five sizes at `ORBIT_BX` 72 and the default at 3564 for `commit_unlocked`), 57,832 output words, `irq` right in all 443,973 cycles, balance checked on every event status, with one-cycle core and APB resets inside and at the edges of frames (`short_resets`); the two chain tests pass as well | `make test` |
 | sums against the NumPy float evaluation | HT, MHT x and y, MET x and y within the larger of 1% and two output counts for 99% of events | 100% of 600 generated pile-up events, worst error 0.6 counts | `make test` (`calo_accuracy`) |
 | isolated electrons above 10 GeV in the core | 99% found as one EM cluster with quality bits 0 and 1, within one tower | 100% of 2,000 (10 to 100 GeV, pile-up at the generator's default) | `make test` (`calo_accuracy`) |
 | single jets above 40 GeV in the core, \|eta\| below 1.2 | 95% found within one tower of their axis | 95.47% of 1,500 (40 to 200 GeV, 92.9% from 40 to 60 GeV) | `make test` (`calo_accuracy`) |
@@ -388,13 +390,11 @@ Dahlia-PF:
   like a unit (it reads 00ff without the option, because its low eight flops are inverted, and 6491 and 03fc under
   seeds 1 and 2), and the probe passed in the run on the current netlist. Icarus needed more than 10.5 GB to compile the netlist for the reset check: its first start was stopped by the kernel at that size while layouts ran, and it passed when run again with more memory free. A unit above `GL_UNIT_CELLS` cells is built as its children's libraries instead, which Dahlia-PF's
   build does not use (no limit by default).
-- `.ci/run` of the three blocks on the final RTL and tests was run only with `JOBS=2` beside the layouts, where it
-  took 41.4 minutes for lint, test and elab and 63.0 minutes in all (see the results table). An earlier tree took
-  12.8 and 24.1 minutes with `JOBS=4` beside one layout and a gate-level run, which meets the aim of 30 minutes for
-  the whole run and misses the aim of 10 minutes for lint, test and elab. The benches of the ranking network and the
-  merge added since build the ranking at its default size in about 3.5 minutes of one core. On two cores an older
-  tree took 37.7 minutes for lint, test and elab and 55.0 minutes in all, within the 90 minutes that a two-core
-  machine must meet. No figure was taken on an idle machine. The test stage is bound by its Verilator builds.
+- `.ci/run` of the three blocks on eight otherwise idle cores takes 12.5 minutes for lint, test and elab, which
+  misses the aim of 10 minutes, and 20.1 minutes in all, which meets the aim of 30 (see the results table). The test
+  stage is bound by its Verilator builds, and the ranking network's bench at its default size alone builds for
+  about 3.5 minutes of one core. On two cores the whole run takes 52.7 minutes, within the 90 minutes that a
+  two-core machine must meet.
 - A boundary particle is output exactly once only under the conditions of the interface specification ("Boundary
   particles"). Outside them, for example when one of its objects is truncated in one region or another object lies
   in the linking cone, its energy can appear twice or not at all. This is how the specification defines linking in
@@ -513,10 +513,15 @@ Track finder:
 - Two mutants of `mutants/tf_table.csv` are waived rather than proved (M07 changes a clamp where equality gives the
   same value, M28 an elaboration-time check whose condition is false either way), because eqy did not get through
   partitioning the front in 13 minutes and was not tried on the fit lane.
+- No bound checker of the track finder asserts that a pending commit ends in time. The commit engine's bound is
+  asserted by Dahlia-PF's configuration checker, which is bound into Dahlia-PF only, and proved at 256 words by
+  `make formal`; the track finder runs the same module at 512 words, where a hung commit would show only in the
+  scenarios' STATUS reads. The calorimeter trigger (128 words) is in the same position.
 
 Calorimeter trigger:
 
-- Its coverage, formal proofs, layout and gate-level checks have not been run; they are the next step for this block.
+- Its coverage, the formal proofs of its units, layout and gate-level checks have not been run (only its mutant
+  proofs run in `make formal`); they are the next step for this block.
   The whole block synthesizes to 258,332 cells (`make synth UNIT=calo_top`), so it will be laid out unit by unit.
   As in the other blocks, the hold report before placement shows flop-driven outputs such as `prdata` 23 ps short of
   the SDC's output hold.
