@@ -416,3 +416,160 @@ def apb_timing(sc, traffic, probe_word, fixed=()):
     def check(model):
         stimulus.check_apb_timing(require, runs, gap, written, triplets, decisions, dict(model.decisions), resets)
     return check
+
+
+def short_resets(sc, traffic, frame_words, sector_word, values, last_commit_at, abort_after):
+    """One-cycle core resets inside an output frame, on its header and on its last word, then in every cycle of a
+    slot whose input is arriving, each followed by the relock and more traffic. Then one-cycle APB resets under
+    traffic: before a transfer in the first cycle after it, in a completion cycle, in a decode cycle and in the
+    copy of a commit.
+
+    traffic(first, last, busy) sends the events of slots first to last - 1, the one of slot busy (None for no such
+    slot) with a frame that the resets can cut. frame_words(start, event) gives the objects of that checked frame,
+    planned while event is None and from the model's event otherwise. values are the sector word's value of the
+    commit in copy at the "last" reset, of the shadow write around an APB reset and of the aborted commit."""
+    sc.start()
+    busy = 3
+    live = sc.model_class.LIVE_BASE + 4 * sector_word
+    shadow = sc.model_class.SHADOW_BASE + 4 * sector_word
+    sc.write(sc.slot_start(0) - 30, bm.REG_IRQ_MASK, 0xF)
+
+    # core resets, each in its own lock, on the checked frame of the busy slot or in the input of slot busy + 2
+    cuts = []
+    for case in ["inside", "header", "last"] + list(range(bm.SLOT_CYCLES)):
+        frame = isinstance(case, str)
+        traffic(0, busy + 1, busy if frame else None)
+        if frame:
+            header = sc.slot_start(busy) + sc.header_delay
+            words = frame_words(sc.slot_start(busy), None)
+            cycle = {"inside": header + 1 + words // 2, "header": header, "last": header + words}[case]
+        else:
+            cycle = sc.slot_start(busy + 2) + case
+        if case == "last":
+            pending = sc.commit(last_commit_at(cycle), [(sector_word, values[0])])
+            require(sc.commit_plan(pending)[1] > cycle, "the commit is not in its copy at the reset")
+        sc.reset(cycle, 1, 0, 1)
+        cuts.append((case, cycle, sc.slot_start(busy)))
+        if case == "inside":
+            sc.read(cycle, bm.REG_STATUS, exact=True)
+            sc.read(cycle + 3, bm.REG_STATUS, exact=True)
+        elif case == "header":
+            sc.read(cycle - 1, bm.REG_CNT_EVENTS, exact=True)
+            sc.read(cycle + 2, bm.REG_STATUS, exact=True)
+        elif case == "last":
+            sc.read(cycle, live, exact=True)
+            sc.read(cycle + 3, bm.REG_STATUS, exact=True)
+        elif case == 30:
+            sc.write(cycle + 1, bm.REG_IRQ_MASK, 0xF, exact=True)
+            sc.read(cycle + 4, bm.REG_CNT_EVENTS, exact=True)
+        lock = next_marker(sc, cycle + 1)
+        traffic(busy + 1, sc.slot_of(lock), None)
+        sc.relock(lock)
+        sc.read(lock + 1, bm.REG_STATUS, exact=True)
+
+    # APB resets under traffic
+    traffic(0, 16, None)
+    apb_cases = []
+    cycle = sc.slot_start(4) + 40
+    sc.reset(cycle, 0, 1, 1)
+    # the setup phase of the next transfer sits in the reset cycle
+    sc.apb_cycles.discard(cycle)
+    apb_cases.append(("after", sc.write(cycle + 1, bm.REG_IRQ_MASK, 0xF, exact=True), [cycle + 1]))
+    sc.read(cycle + 4, bm.REG_IRQ_MASK, exact=True)
+
+    cycle = sc.slot_start(6) + 20
+    sc.write(cycle - 10, bm.REG_EXPECTED_CRC, 0x5EED)
+    op = sc.write(cycle - 1, shadow, values[1], exact=True)
+    sc.reset(cycle, 0, 1, 1)
+    sc.shadow[sector_word] = values[1]
+    apb_cases.append(("completion", op, [cycle - 1, cycle + 1]))
+    sc.read(cycle + 4, shadow, exact=True)
+    sc.read(cycle + 7, bm.REG_EXPECTED_CRC, exact=True)
+
+    cycle = sc.slot_start(8) + 50
+    sc.write(cycle - 10, bm.REG_EXPECTED_CRC, 0xC0FFEE)
+    op = sc.read(cycle, bm.REG_EXPECTED_CRC, exact=True)
+    sc.reset(cycle, 0, 1, 1)
+    apb_cases.append(("decode", op, [cycle + 1]))
+
+    aborted = sc.commit(sc.slot_start(9), [(sector_word, values[2])])
+    cycle = sc.commit_plan(aborted)[0] + abort_after
+    sc.reset(cycle, 0, 1, 1)
+    sc.read(cycle + 3, bm.REG_STATUS, exact=True)
+    sc.read(cycle + 6, bm.REG_LAST_CRC, exact=True)
+    sc.read_counters(sc.slot_start(16) + 40)
+    sc.finish()
+
+    def check(model):
+        require(not model.decisions, "a commit aborted by a reset was decided")
+        levels = model.irq_pin()
+
+        def irq_at(cycle):
+            return next((level for first, last, level in levels if first <= cycle <= last), None)
+
+        for case, cycle, start in cuts:
+            event = next(e for e in model.events if e.start == start)
+            require(all(e.lost for e in model.events if e.start < cycle <= e.header_cycle),
+                    "an event in flight at the reset in cycle %d is output" % cycle)
+            if case == "header":
+                require(event.lost, "the event whose header meets the reset is output")
+            elif case in ("inside", "last"):
+                require(not event.lost and event.cut == cycle, "the busy event is not cut by the reset")
+                position = cycle - event.header_cycle
+                words = frame_words(start, event)
+                require(0 < position < words if case == "inside" else position == words,
+                        "the reset in cycle %d is word %d of a checked frame of %d objects" % (cycle, position, words))
+            require(irq_at(cycle) == 1 and irq_at(cycle + 1) == 0, "irq does not fall after the reset in cycle %d"
+                    % cycle)
+        for case, op, decodes in apb_cases:
+            require(op.decodes == decodes, "the %s transfer in cycle %d was decoded in %s, planned %s" %
+                    (case, op.cycle, op.decodes, decodes))
+        relocks = [e for e in model.output_events() if e.start > cuts[-1][1]]
+        require(len(relocks) >= 14, "few events after the last relock")
+    return check
+
+
+def commit_unlocked(sc, changes, sector_word, send):
+    """A COMMIT accepted after the resets and more than 4,000 cycles before the first orbit marker. Its drain and
+    copy run at once, and it applies at the first orbit boundary after the lock, one orbit after the locking cycle.
+    Traffic runs after the lock and around that boundary. changes() gives the commit's (word, value) pairs, and
+    send(k) sends the event of slot k."""
+    sc.start(timing=4200)
+    live = sc.model_class.LIVE_BASE + 4 * sector_word
+    applied = sc.model_class.REG_CNT_APPLIED
+    sc.write(12, bm.REG_IRQ_MASK, bm.IRQ_APPLIED, exact=True)
+    at = sc.commit(20, changes())
+    drain, copy_end, decision = sc.commit_plan(at)
+    require(decision == sc.lock + sc.build.orbit_cycles - 1, "the commit is not decided one orbit after the lock")
+
+    # drain, copy and orbit wait before the lock
+    sc.read(drain + 2, bm.REG_STATUS, exact=True)
+    probe(sc, copy_end, [bm.REG_STATUS, bm.REG_LAST_CRC], 1, reach=4)
+    middle = (copy_end + sc.lock) // 2
+    waiting = sc.read(middle, bm.REG_STATUS, exact=True)
+    sc.read(middle + 3, live, exact=True)
+    probe(sc, sc.lock, [bm.REG_STATUS], 0, reach=4)
+
+    # traffic after the lock and across the boundary
+    first = sc.slot_after(decision + 1)
+    for k in list(range(6)) + list(range(first - 4, first + 6)):
+        send(k)
+    sc.expect_epoch(first - 1, 0)
+    sc.expect_epoch(first, 1)
+
+    # decision, interrupt and its clear
+    probe(sc, decision + 1, [bm.REG_STATUS, live, applied, bm.REG_IRQ_STATUS], 0, reach=4)
+    sc.read(decision + 10, bm.REG_STATUS)
+    sc.read(decision + 20, bm.REG_LAST_CRC)
+    sc.write(decision + 30, bm.REG_IRQ_STATUS, bm.IRQ_APPLIED)
+    sc.read(decision + 33, bm.REG_IRQ_STATUS)
+    sc.finish()
+
+    def check(model):
+        require(model.decisions == [(decision, True)], "decisions %s, planned one in cycle %d" % (model.decisions,
+                                                                                                  decision))
+        require(waiting.data & 0x1F == 0x1C, "STATUS before the lock reads %s, planned an orbit wait unlocked" %
+                waiting.data)
+        epochs = [e.epoch for e in model.output_events()]
+        require(0 in epochs and 1 in epochs, "the frames do not show the epoch change")
+    return check

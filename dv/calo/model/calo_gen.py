@@ -14,7 +14,9 @@ import calo_algo as algo  # noqa: E402
 import calo_model as cm  # noqa: E402
 import calo_physics  # noqa: E402
 from block_stim import apb_timing as block_apb_timing  # noqa: E402
-from block_stim import event_id, next_marker, probe, require, require_all_checked  # noqa: E402
+from block_stim import commit_unlocked as block_commit_unlocked  # noqa: E402
+from block_stim import short_resets as block_short_resets  # noqa: E402
+from block_stim import event_id, next_marker, require, require_all_checked  # noqa: E402
 from calo_stim import MAX_ET, Scenario  # noqa: E402
 
 LIVE_SECTOR = cm.LIVE_BASE + 4 * cm.W_SECTOR
@@ -1544,159 +1546,27 @@ def resets(sc):
 
 
 def short_resets(sc):
-    """One-cycle core resets inside an output frame, on its header and on its last word, then in every cycle of a
-    slot whose towers are arriving, each followed by the relock and more traffic. Then one-cycle APB resets under
-    traffic: before a transfer in the first cycle after it, in a completion cycle, in a decode cycle and in the
-    copy of a commit."""
-    sc.start()
+    """One-cycle core and APB resets, with the EM frame of a dense cluster event as the frame that the resets cut."""
     bound = cm.max_clusters(sc.build.n_eta, sc.build.n_core)
     sent = [0]
-    busy = 3
-    sc.write(sc.slot_start(0) - 30, cm.REG_IRQ_MASK, 0xF)
 
-    def traffic(first, last, frame=False):
+    def traffic(first, last, busy):
         # the silent link of slot 1 raises IRQ_STATUS bit 2 ahead of the reset
         for k in range(first, last):
-            grid = dense_cluster_grid(sc) if frame and k == busy else traffic_grid(sc, k)
+            grid = dense_cluster_grid(sc) if k == busy else traffic_grid(sc, k)
             silent = (sent[0] % cm.N_LINKS,) if k == 1 else ()
             sc.send_grid(k, grid, event_id(0x3A00, sent[0]), silent=silent)
             sent[0] += 1
 
-    # core resets, each in its own lock, on the EM frame of the busy slot or in the input of slot busy + 2
-    cuts = []
-    for case in ["inside", "header", "last"] + list(range(cm.SLOT_CYCLES)):
-        frame = isinstance(case, str)
-        traffic(0, busy + 1, frame)
-        if frame:
-            header = sc.slot_start(busy) + sc.header_delay
-            cycle = {"inside": header + 1 + bound // 2, "header": header, "last": header + bound}[case]
-        else:
-            cycle = sc.slot_start(busy + 2) + case
-        if case == "last":
-            pending = sc.commit(cycle - 60, [(cm.W_SECTOR, 23)])
-            require(sc.commit_plan(pending)[1] > cycle, "the commit is not in its copy at the reset")
-        sc.reset(cycle, 1, 0, 1)
-        cuts.append((case, cycle, sc.slot_start(busy)))
-        if case == "inside":
-            sc.read(cycle, cm.REG_STATUS, exact=True)
-            sc.read(cycle + 3, cm.REG_STATUS, exact=True)
-        elif case == "header":
-            sc.read(cycle - 1, cm.REG_CNT_EVENTS, exact=True)
-            sc.read(cycle + 2, cm.REG_STATUS, exact=True)
-        elif case == "last":
-            sc.read(cycle, LIVE_SECTOR, exact=True)
-            sc.read(cycle + 3, cm.REG_STATUS, exact=True)
-        elif case == 30:
-            sc.write(cycle + 1, cm.REG_IRQ_MASK, 0xF, exact=True)
-            sc.read(cycle + 4, cm.REG_CNT_EVENTS, exact=True)
-        lock = next_marker(sc, cycle + 1)
-        traffic(busy + 1, sc.slot_of(lock))
-        sc.relock(lock)
-        sc.read(lock + 1, cm.REG_STATUS, exact=True)
+    def frame_words(start, event):
+        return bound if event is None else len(event.result.em_words)
 
-    # APB resets under traffic
-    traffic(0, 16)
-    apb_cases = []
-    cycle = sc.slot_start(4) + 40
-    sc.reset(cycle, 0, 1, 1)
-    # the setup phase of the next transfer sits in the reset cycle
-    sc.apb_cycles.discard(cycle)
-    apb_cases.append(("after", sc.write(cycle + 1, cm.REG_IRQ_MASK, 0xF, exact=True), [cycle + 1]))
-    sc.read(cycle + 4, cm.REG_IRQ_MASK, exact=True)
-
-    cycle = sc.slot_start(6) + 20
-    sc.write(cycle - 10, cm.REG_EXPECTED_CRC, 0x5EED)
-    op = sc.write(cycle - 1, SHADOW_SECTOR, 31, exact=True)
-    sc.reset(cycle, 0, 1, 1)
-    sc.shadow[cm.W_SECTOR] = 31
-    apb_cases.append(("completion", op, [cycle - 1, cycle + 1]))
-    sc.read(cycle + 4, SHADOW_SECTOR, exact=True)
-    sc.read(cycle + 7, cm.REG_EXPECTED_CRC, exact=True)
-
-    cycle = sc.slot_start(8) + 50
-    sc.write(cycle - 10, cm.REG_EXPECTED_CRC, 0xC0FFEE)
-    op = sc.read(cycle, cm.REG_EXPECTED_CRC, exact=True)
-    sc.reset(cycle, 0, 1, 1)
-    apb_cases.append(("decode", op, [cycle + 1]))
-
-    aborted = sc.commit(sc.slot_start(9), [(cm.W_SECTOR, 24)])
-    cycle = sc.commit_plan(aborted)[0] + 60
-    sc.reset(cycle, 0, 1, 1)
-    sc.read(cycle + 3, cm.REG_STATUS, exact=True)
-    sc.read(cycle + 6, cm.REG_LAST_CRC, exact=True)
-    sc.read_counters(sc.slot_start(16) + 40)
-    sc.finish()
-
-    def check(model):
-        require(not model.decisions, "a commit aborted by a reset was decided")
-        levels = model.irq_pin()
-
-        def irq_at(cycle):
-            return next((level for first, last, level in levels if first <= cycle <= last), None)
-
-        for case, cycle, start in cuts:
-            event = next(e for e in model.events if e.start == start)
-            require(all(e.lost for e in model.events if e.start < cycle <= e.header_cycle),
-                    "an event in flight at the reset in cycle %d is output" % cycle)
-            if case == "header":
-                require(event.lost, "the event whose header meets the reset is output")
-            elif case in ("inside", "last"):
-                require(not event.lost and event.cut == cycle, "the busy event is not cut by the reset")
-                words = len(event.result.em_words)
-                position = cycle - event.header_cycle
-                require(0 < position < words if case == "inside" else position == words,
-                        "the reset in cycle %d is word %d of an EM frame of %d clusters" % (cycle, position, words))
-            require(irq_at(cycle) == 1 and irq_at(cycle + 1) == 0, "irq does not fall after the reset in cycle %d"
-                    % cycle)
-        for case, op, decodes in apb_cases:
-            require(op.decodes == decodes, "the %s transfer in cycle %d was decoded in %s, planned %s" %
-                    (case, op.cycle, op.decodes, decodes))
-        relocks = [e for e in output(model) if e.start > cuts[-1][1]]
-        require(len(relocks) >= 14, "few events after the last relock")
-    return check
+    return block_short_resets(sc, traffic, frame_words, cm.W_SECTOR, (23, 31, 24), lambda cycle: cycle - 60, 60)
 
 
 def commit_unlocked(sc):
-    """A COMMIT accepted after the resets and more than 4,000 cycles before the first orbit marker. Its drain and
-    copy run at once, and it applies at the first orbit boundary after the lock, one orbit after the locking cycle.
-    Traffic runs after the lock and around that boundary."""
-    sc.start(timing=4200)
-    sc.write(12, cm.REG_IRQ_MASK, cm.IRQ_APPLIED, exact=True)
-    at = sc.commit(20, field_words(sc, sector_tower=25, jet_thr=40))
-    drain, copy_end, decision = sc.commit_plan(at)
-    require(decision == sc.lock + sc.build.orbit_cycles - 1, "the commit is not decided one orbit after the lock")
-
-    # drain, copy and orbit wait before the lock
-    sc.read(drain + 2, cm.REG_STATUS, exact=True)
-    probe(sc, copy_end, [cm.REG_STATUS, cm.REG_LAST_CRC], 1, reach=4)
-    middle = (copy_end + sc.lock) // 2
-    waiting = sc.read(middle, cm.REG_STATUS, exact=True)
-    sc.read(middle + 3, LIVE_SECTOR, exact=True)
-    probe(sc, sc.lock, [cm.REG_STATUS], 0, reach=4)
-
-    # traffic after the lock and across the boundary
-    first = sc.slot_after(decision + 1)
-    for k in list(range(6)) + list(range(first - 4, first + 6)):
-        sc.send_grid(k, traffic_grid(sc, k), event_id(0x3B00, k))
-    sc.expect_epoch(first - 1, 0)
-    sc.expect_epoch(first, 1)
-
-    # decision, interrupt and its clear
-    probe(sc, decision + 1, [cm.REG_STATUS, LIVE_SECTOR, cm.REG_CNT_APPLIED, cm.REG_IRQ_STATUS], 0, reach=4)
-    sc.read(decision + 10, cm.REG_STATUS)
-    sc.read(decision + 20, cm.REG_LAST_CRC)
-    sc.write(decision + 30, cm.REG_IRQ_STATUS, cm.IRQ_APPLIED)
-    sc.read(decision + 33, cm.REG_IRQ_STATUS)
-    sc.finish()
-
-    def check(model):
-        require(model.decisions == [(decision, True)], "decisions %s, planned one in cycle %d" % (model.decisions,
-                                                                                                  decision))
-        require(waiting.data & 0x1F == 0x1C, "STATUS before the lock reads %s, planned an orbit wait unlocked" %
-                waiting.data)
-        epochs = [e.epoch for e in output(model)]
-        require(0 in epochs and 1 in epochs, "the frames do not show the epoch change")
-    return check
+    return block_commit_unlocked(sc, lambda: field_words(sc, sector_tower=25, jet_thr=40), cm.W_SECTOR,
+                                 lambda k: sc.send_grid(k, traffic_grid(sc, k), event_id(0x3B00, k)))
 
 
 def apb_traffic(sc, k):

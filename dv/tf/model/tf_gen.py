@@ -12,6 +12,8 @@ import tf_model as m  # noqa: E402
 from block_stim import (ScenarioError, counter_changes, event_id, next_marker, probe, require,  # noqa: E402,F401
                         require_all_checked)
 from block_stim import apb_timing as block_apb_timing  # noqa: E402
+from block_stim import commit_unlocked as block_commit_unlocked  # noqa: E402
+from block_stim import short_resets as block_short_resets  # noqa: E402
 from tf_stim import Scenario, kept_stubs  # noqa: E402
 
 
@@ -970,21 +972,15 @@ def busy_event(sc, cfg, minimum=3):
 
 
 def short_resets(sc):
-    """One-cycle core resets inside an output frame, on its header and on its last word, then in every cycle of a
-    slot whose stubs are arriving, each followed by the relock and more traffic. Then one-cycle APB resets under
-    traffic: before a transfer in the first cycle after it, in a completion cycle, in a decode cycle and in the
-    copy of a commit."""
-    sc.start()
+    """One-cycle core and APB resets, with the lane 0 frame of a busy event as the frame that the resets cut."""
     cfg = default_cfg(sc)
     sent = [0]
     counts = {}
-    busy = 3
-    sc.write(sc.slot_start(0) - 30, m.REG_IRQ_MASK, 0xF)
 
-    def traffic(first, last, frame=False):
+    def traffic(first, last, busy):
         # the silent link of slot 1 raises IRQ_STATUS bit 2 ahead of the reset
         for k in range(first, last):
-            if frame and k == busy:
+            if k == busy:
                 layers, result = busy_event(sc, cfg)
                 counts[sc.slot_start(k)] = result.counts["tracks"]
             else:
@@ -994,143 +990,16 @@ def short_resets(sc):
             sc.send_event(k, layers, event_id(0xE100, sent[0]))
             sent[0] += 1
 
-    # core resets, each in its own lock, on the lane 0 frame of the busy slot or in the input of slot busy + 2
-    cuts = []
-    for case in ["inside", "header", "last"] + list(range(m.SLOT_CYCLES)):
-        frame = isinstance(case, str)
-        traffic(0, busy + 1, frame)
-        if frame:
-            header = sc.slot_start(busy) + m.HEADER_CYCLE
-            words = counts[sc.slot_start(busy)][0]
-            cycle = {"inside": header + 1 + words // 2, "header": header, "last": header + words}[case]
-        else:
-            cycle = sc.slot_start(busy + 2) + case
-        if case == "last":
-            pending = sc.commit(sc.slot_start(0) + 10, [(m.W_SECTOR_PHI, 201)])
-            require(sc.commit_plan(pending)[1] > cycle, "the commit is not in its copy at the reset")
-        sc.reset(cycle, 1, 0, 1)
-        cuts.append((case, cycle, sc.slot_start(busy)))
-        if case == "inside":
-            sc.read(cycle, m.REG_STATUS, exact=True)
-            sc.read(cycle + 3, m.REG_STATUS, exact=True)
-        elif case == "header":
-            sc.read(cycle - 1, m.REG_CNT_EVENTS, exact=True)
-            sc.read(cycle + 2, m.REG_STATUS, exact=True)
-        elif case == "last":
-            sc.read(cycle, LIVE_SECTOR_PHI, exact=True)
-            sc.read(cycle + 3, m.REG_STATUS, exact=True)
-        elif case == 30:
-            sc.write(cycle + 1, m.REG_IRQ_MASK, 0xF, exact=True)
-            sc.read(cycle + 4, m.REG_CNT_EVENTS, exact=True)
-        lock = next_marker(sc, cycle + 1)
-        traffic(busy + 1, sc.slot_of(lock))
-        sc.relock(lock)
-        sc.read(lock + 1, m.REG_STATUS, exact=True)
-
-    # APB resets under traffic
-    traffic(0, 16)
-    apb_cases = []
-    cycle = sc.slot_start(4) + 40
-    sc.reset(cycle, 0, 1, 1)
-    # the setup phase of the next transfer sits in the reset cycle
-    sc.apb_cycles.discard(cycle)
-    apb_cases.append(("after", sc.write(cycle + 1, m.REG_IRQ_MASK, 0xF, exact=True), [cycle + 1]))
-    sc.read(cycle + 4, m.REG_IRQ_MASK, exact=True)
-
-    cycle = sc.slot_start(6) + 20
-    sc.write(cycle - 10, m.REG_EXPECTED_CRC, 0x5EED)
-    op = sc.write(cycle - 1, m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, 91, exact=True)
-    sc.reset(cycle, 0, 1, 1)
-    sc.shadow[m.W_SECTOR_PHI] = 91
-    apb_cases.append(("completion", op, [cycle - 1, cycle + 1]))
-    sc.read(cycle + 4, m.SHADOW_BASE + 4 * m.W_SECTOR_PHI, exact=True)
-    sc.read(cycle + 7, m.REG_EXPECTED_CRC, exact=True)
-
-    cycle = sc.slot_start(8) + 50
-    sc.write(cycle - 10, m.REG_EXPECTED_CRC, 0xC0FFEE)
-    op = sc.read(cycle, m.REG_EXPECTED_CRC, exact=True)
-    sc.reset(cycle, 0, 1, 1)
-    apb_cases.append(("decode", op, [cycle + 1]))
-
-    aborted = sc.commit(sc.slot_start(9), [(m.W_SECTOR_PHI, 202)])
-    cycle = sc.commit_plan(aborted)[0] + 200
-    sc.reset(cycle, 0, 1, 1)
-    sc.read(cycle + 3, m.REG_STATUS, exact=True)
-    sc.read(cycle + 6, m.REG_LAST_CRC, exact=True)
-    sc.read_counters(sc.slot_start(16) + 40)
-    sc.finish()
-
-    def check(model):
-        require(not model.decisions, "a commit aborted by a reset was decided")
-        levels = model.irq_pin()
-
-        def irq_at(cycle):
-            return next((level for first, last, level in levels if first <= cycle <= last), None)
-
-        for case, cycle, start in cuts:
-            event = next(e for e in model.events if e.start == start)
-            require(all(e.lost for e in model.events if e.start < cycle <= e.header_cycle),
-                    "an event in flight at the reset in cycle %d is output" % cycle)
-            if case == "header":
-                require(event.lost, "the event whose header meets the reset is output")
-            elif case in ("inside", "last"):
-                require(not event.lost and event.cut == cycle, "the busy event is not cut by the reset")
-                position = cycle - event.header_cycle
-                words = counts[start][0]
-                require(0 < position < words if case == "inside" else position == words,
-                        "the reset in cycle %d is word %d of a frame of %d tracks" % (cycle, position, words))
-            require(irq_at(cycle) == 1 and irq_at(cycle + 1) == 0, "irq does not fall after the reset in cycle %d"
-                    % cycle)
-        for case, op, decodes in apb_cases:
-            require(op.decodes == decodes, "the %s transfer in cycle %d was decoded in %s, planned %s" %
-                    (case, op.cycle, op.decodes, decodes))
-        relocks = [e for e in output(model) if e.start > cuts[-1][1]]
-        require(len(relocks) >= 14, "few events after the last relock")
-    return check
+    return block_short_resets(sc, traffic, lambda start, event: counts[start][0], m.W_SECTOR_PHI, (201, 91, 202),
+                              lambda cycle: sc.slot_start(0) + 10, 200)
 
 
 def commit_unlocked(sc):
-    """A COMMIT accepted after the resets and more than 4,000 cycles before the first orbit marker. Its drain and
-    copy run at once, and it applies at the first orbit boundary after the lock, one orbit after the locking cycle.
-    Traffic runs after the lock and around that boundary."""
-    sc.start(timing=4200)
-    sc.write(12, m.REG_IRQ_MASK, m.IRQ_APPLIED, exact=True)
-    at = sc.commit(20, [(m.W_SECTOR_PHI, 321), (m.W_CHI2_CUT, 300)])
-    drain, copy_end, decision = sc.commit_plan(at)
-    require(decision == sc.lock + sc.build.orbit_cycles - 1, "the commit is not decided one orbit after the lock")
-
-    # drain, copy and orbit wait before the lock
-    sc.read(drain + 2, m.REG_STATUS, exact=True)
-    probe(sc, copy_end, [m.REG_STATUS, m.REG_LAST_CRC], 1, reach=4)
-    middle = (copy_end + sc.lock) // 2
-    waiting = sc.read(middle, m.REG_STATUS, exact=True)
-    sc.read(middle + 3, LIVE_SECTOR_PHI, exact=True)
-    probe(sc, sc.lock, [m.REG_STATUS], 0, reach=4)
-
-    # traffic after the lock and across the boundary
-    first = sc.slot_after(decision + 1)
-    for k in list(range(6)) + list(range(first - 4, first + 6)):
+    def send(k):
         sc.send_event(k, sc.physics.event([sc.physics.track(pt_min=3.0) for _ in range(3)], noise=2),
                       event_id(0xE200, k))
-    sc.expect_epoch(first - 1, 0)
-    sc.expect_epoch(first, 1)
 
-    # decision, interrupt and its clear
-    probe(sc, decision + 1, [m.REG_STATUS, LIVE_SECTOR_PHI, m.REG_CNT_APPLIED, m.REG_IRQ_STATUS], 0, reach=4)
-    sc.read(decision + 10, m.REG_STATUS)
-    sc.read(decision + 20, m.REG_LAST_CRC)
-    sc.write(decision + 30, m.REG_IRQ_STATUS, m.IRQ_APPLIED)
-    sc.read(decision + 33, m.REG_IRQ_STATUS)
-    sc.finish()
-
-    def check(model):
-        require(model.decisions == [(decision, True)], "decisions %s, planned one in cycle %d" % (model.decisions,
-                                                                                                  decision))
-        require(waiting.data & 0x1F == 0x1C, "STATUS before the lock reads %s, planned an orbit wait unlocked" %
-                waiting.data)
-        epochs = [e.epoch for e in output(model)]
-        require(0 in epochs and 1 in epochs, "the frames do not show the epoch change")
-    return check
+    return block_commit_unlocked(sc, lambda: [(m.W_SECTOR_PHI, 321), (m.W_CHI2_CUT, 300)], m.W_SECTOR_PHI, send)
 
 
 def stub_overrun(sc):
